@@ -36,15 +36,49 @@ printf '%s\n' "$@" | xargs -P "$(nproc)" -I{} bash -c 'run_one "$@"' _ {}
 passed=0
 failed=0
 unexpected=0
+listed() { awk -v t="$1" '$1 == t { found = 1 } END { exit !found }' "$known"; }
+
 for test in "$@"; do
   log=$build/logs/${test//\//_}.log
   status=$(cat "$log.status" 2> /dev/null || echo missing)
-  if [ "$status" = 0 ] && [ "$(tail -n 1 "$log")" = "PASS" ]; then
+  verdict=$(tail -n 1 "$log" 2> /dev/null)
+  case_lines=$(grep -E "^(PASS|FAIL) ${test##*/}:[^ ]+$" "$log" 2> /dev/null)
+
+  # A test split into cases is judged case by case. It must still reach its closing line.
+  if [ -n "$case_lines" ]; then
+    case_failed=0
+    while read -r result name; do
+      if [ "$result" = PASS ]; then
+        passed=$((passed + 1))
+        if listed "$name"; then
+          echo "PASS $name (listed in dv/known_issues.txt, remove its line)"
+        else
+          echo "PASS $name"
+        fi
+      else
+        failed=$((failed + 1))
+        case_failed=$((case_failed + 1))
+        if listed "$name"; then
+          echo "FAIL $name (known issue, see dv/known_issues.txt)"
+        else
+          echo "FAIL $name (log $log)"
+          unexpected=$((unexpected + 1))
+        fi
+      fi
+    done <<< "$case_lines"
+    if [ "$verdict" != PASS ] && [ "$verdict" != FAIL ] || { [ "$verdict" = FAIL ] && [ $case_failed -eq 0 ]; } ||
+      { [ "$verdict" = PASS ] && [ "$status" != 0 ]; }; then
+      echo "FAIL $test (exit $status without a closing verdict that matches its cases, log $log)"
+      tail -n 15 "$log" | sed 's/^/    /'
+      failed=$((failed + 1))
+      unexpected=$((unexpected + 1))
+    fi
+    continue
+  fi
+
+  if [ "$status" = 0 ] && [ "$verdict" = PASS ]; then
     echo "PASS $test"
     passed=$((passed + 1))
-  elif awk -v t="$test" '$1 == t { found = 1 } END { exit !found }' "$known"; then
-    echo "FAIL $test (known issue, see dv/known_issues.txt)"
-    failed=$((failed + 1))
   else
     echo "FAIL $test (exit $status, log $log)"
     tail -n 15 "$log" | sed 's/^/    /'

@@ -4,6 +4,10 @@
 #include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
+#include <set>
+#include <string>
+#include <vector>
 
 #if defined(VM_COVERAGE) && VM_COVERAGE
 #include "verilated.h"
@@ -17,8 +21,33 @@ inline int& failures() {
   return count;
 }
 
+// NAMED CASES
+// A test split into cases prints one line per case, "PASS test:case" or "FAIL test:case", and
+// carries on after a failed case. dv/run_tests.sh matches the failed ones against
+// dv/known_issues.txt. Checks that fail outside every case count against the case "frame".
+// A top-level bench raises Verilator's error limit and hooks its error count in here, so an
+// RTL assertion that fires inside a case fails that case instead of stopping the run.
+struct CaseBook {
+  std::string test;
+  std::string current;
+  bool open = false;
+  int failures_at_open = 0;
+  long errors_at_open = 0;
+  std::vector<std::string> planned;
+  std::set<std::string> reported;
+  int failed = 0;
+  int frame_failures = 0;
+  std::function<long()> assertion_errors;
+};
+
+inline CaseBook& cases() {
+  static CaseBook book;
+  return book;
+}
+
 inline void fail(const char* file, int line, const char* fmt, ...) {
-  if (failures() < 20) {
+  int shown = failures() - (cases().open ? cases().failures_at_open : 0);
+  if (shown < 20) {
     std::fprintf(stderr, "%s:%d: ", file, line);
     va_list args;
     va_start(args, fmt);
@@ -27,6 +56,7 @@ inline void fail(const char* file, int line, const char* fmt, ...) {
     std::fputc('\n', stderr);
   }
   ++failures();
+  if (!cases().test.empty() && !cases().open) ++cases().frame_failures;
 }
 
 // A coverage build writes its counts where make coverage asks for them.
@@ -38,15 +68,61 @@ inline void write_coverage() {
 #endif
 }
 
+inline long assertion_errors() { return cases().assertion_errors ? cases().assertion_errors() : 0; }
+
+// Names the cases that must report, so a run that stops early fails the ones it never reached.
+inline void plan_cases(const std::string& test, const std::vector<std::string>& names) {
+  cases().test = test;
+  cases().planned.insert(cases().planned.end(), names.begin(), names.end());
+}
+
+inline void end_case() {
+  CaseBook& book = cases();
+  if (!book.open) return;
+  long errors = assertion_errors() - book.errors_at_open;
+  bool passed = failures() == book.failures_at_open && errors == 0;
+  if (errors != 0) std::printf("%s:%s: %ld RTL assertion failures\n", book.test.c_str(), book.current.c_str(), errors);
+  std::printf("%s %s:%s\n", passed ? "PASS" : "FAIL", book.test.c_str(), book.current.c_str());
+  std::fflush(stdout);
+  if (!passed) ++book.failed;
+  book.reported.insert(book.current);
+  book.open = false;
+}
+
+inline void begin_case(const std::string& test, const std::string& name) {
+  end_case();
+  CaseBook& book = cases();
+  book.test = test;
+  book.current = name;
+  book.open = true;
+  book.failures_at_open = failures();
+  book.errors_at_open = assertion_errors();
+  std::printf("case %s:%s\n", test.c_str(), name.c_str());
+}
+
 // Prints the verdict line that dv/run_tests.sh reads and returns the exit code.
 inline int finish(const char* name, long checks) {
   write_coverage();
+  CaseBook& book = cases();
+  if (!book.test.empty()) {
+    end_case();
+    if (book.frame_failures != 0) {
+      std::printf("FAIL %s:frame\n", book.test.c_str());
+      ++book.failed;
+    }
+    for (const auto& planned : book.planned) {
+      if (book.reported.count(planned)) continue;
+      std::printf("%s:%s: not run\nFAIL %s:%s\n", book.test.c_str(), planned.c_str(), book.test.c_str(),
+                  planned.c_str());
+      ++book.failed;
+    }
+  }
   if (checks == 0) {
     std::printf("%s: no checks ran\nFAIL\n", name);
     return 1;
   }
-  if (failures() != 0) {
-    std::printf("%s: %d of %ld checks failed\nFAIL\n", name, failures(), checks);
+  if (failures() != 0 || book.failed != 0) {
+    std::printf("%s: %d of %ld checks failed, %d cases failed\nFAIL\n", name, failures(), checks, book.failed);
     return 1;
   }
   std::printf("%s: %ld checks\nPASS\n", name, checks);

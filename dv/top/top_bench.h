@@ -195,6 +195,9 @@ class Bench {
         context_(new VerilatedContext),
         watchdog_(watchdog_cycles) {
     context_->commandArgs(argc, argv);
+    // An assertion failure fails the running case and the bench carries on.
+    context_->errorLimit(1 << 30);
+    tb::cases().assertion_errors = [context = context_.get()] { return long(context->errorCount()); };
     top = new Vdhk_top{context_.get()};
     mem.reset(new Memory(top, seed_ * 7 + 1));
     lite.reset(new Lite(top, seed_ * 7 + 2));
