@@ -9,6 +9,7 @@ RTL_SRC := $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.f')
 
 UNIT_TESTS := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/files.f))))
 MODEL_TESTS := $(basename $(notdir $(wildcard dv/model/test_*.cpp)))
+TOP_TESTS := $(basename $(notdir $(wildcard dv/top/tests/*.cpp)))
 MODEL_SRC := $(filter-out dv/model/test_%.cpp,$(wildcard dv/model/*.cpp))
 
 CXXFLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/common
@@ -41,10 +42,20 @@ $(BUILD)/elab/%.ok: rtl/filelists/%.f $(RTL_SRC) syn/elab.tcl
 
 # TESTS
 test: $(addprefix $(BUILD)/unit/,$(addsuffix /sim,$(UNIT_TESTS))) \
-      $(addprefix $(BUILD)/model/,$(MODEL_TESTS))
-	dv/run_tests.sh $(BUILD) $(UNIT_TESTS) $(addprefix model/,$(MODEL_TESTS))
+      $(addprefix $(BUILD)/model/,$(MODEL_TESTS)) $(BUILD)/top/sim
+	dv/run_tests.sh $(BUILD) $(UNIT_TESTS) $(addprefix model/,$(MODEL_TESTS)) $(addprefix top/,$(TOP_TESTS))
 
 TB_SRC := $(wildcard dv/common/*.h dv/top/*.h dv/top/*.cpp dv/model/*.h)
+TOP_TB_SRC := dv/top/main.cpp $(wildcard dv/top/tests/*.cpp)
+
+# Every top-level test links into this one simulator, which runs the test named by +test=NAME.
+# All signals are public, because the tests recombine shares where they live inside the units.
+$(BUILD)/top/sim: dv/top/boundary.vlt $(TOP_TB_SRC) $(MODEL_SRC) $(TB_SRC) $(RTL_SRC)
+	@mkdir -p $(dir $@)
+	verilator $(VFLAGS) -f rtl/filelists/dhk_top.f --top-module dhk_top --public-flat-rw -j 4 dv/top/boundary.vlt \
+		$(abspath $(TOP_TB_SRC) $(MODEL_SRC)) \
+		-CFLAGS "$(CXXFLAGS) -I$(CURDIR)/dv/top" -LDFLAGS -lcrypto -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 \
+		|| { tail -40 $(dir $@)build.log; exit 1; }
 
 .SECONDEXPANSION:
 $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*) $(MODEL_SRC) $(TB_SRC) $(RTL_SRC)

@@ -16,13 +16,17 @@ run_one() {
   case $test in
     model/*) cmd=("$build/$test") ;;
     *)
-      seed=$(awk -v t="$test" '$1 == t { print $2 }' "$seeds")
+      seed=$(awk -v t="${test#top/}" '$1 == t { print $2 }' "$seeds")
       if [ -z "$seed" ]; then
-        echo "no seed for $test in dv/tests/cases/seeds.txt" > "$log"
+        echo "no seed for ${test#top/} in dv/tests/cases/seeds.txt" > "$log"
         echo 1 > "$log.status"
         return
       fi
-      cmd=("$build/unit/$test/sim" "+verilator+seed+$seed" "+verilator+rand+reset+2")
+      case $test in
+        top/*) cmd=("$build/top/sim" "+test=${test#top/}") ;;
+        *) cmd=("$build/unit/$test/sim") ;;
+      esac
+      cmd+=("+verilator+seed+$seed" "+verilator+rand+reset+2")
       ;;
   esac
   (cd "$root" && timeout 900 "${cmd[@]}") > "$log" 2>&1
@@ -42,7 +46,8 @@ for test in "$@"; do
   log=$build/logs/${test//\//_}.log
   status=$(cat "$log.status" 2> /dev/null || echo missing)
   verdict=$(tail -n 1 "$log" 2> /dev/null)
-  case_lines=$(grep -E "^(PASS|FAIL) ${test##*/}:[^ ]+$" "$log" 2> /dev/null)
+  name=${test##*/}
+  case_lines=$(grep -E "^(PASS|FAIL) $name:[^ ]+$" "$log" 2> /dev/null)
 
   # A test split into cases is judged case by case. It must still reach its closing line.
   if [ -n "$case_lines" ]; then
@@ -68,7 +73,7 @@ for test in "$@"; do
     done <<< "$case_lines"
     if [ "$verdict" != PASS ] && [ "$verdict" != FAIL ] || { [ "$verdict" = FAIL ] && [ $case_failed -eq 0 ]; } ||
       { [ "$verdict" = PASS ] && [ "$status" != 0 ]; }; then
-      echo "FAIL $test (exit $status without a closing verdict that matches its cases, log $log)"
+      echo "FAIL $name (exit $status without a closing verdict that matches its cases, log $log)"
       tail -n 15 "$log" | sed 's/^/    /'
       failed=$((failed + 1))
       unexpected=$((unexpected + 1))
@@ -77,10 +82,10 @@ for test in "$@"; do
   fi
 
   if [ "$status" = 0 ] && [ "$verdict" = PASS ]; then
-    echo "PASS $test"
+    echo "PASS $name"
     passed=$((passed + 1))
   else
-    echo "FAIL $test (exit $status, log $log)"
+    echo "FAIL $name (exit $status, log $log)"
     tail -n 15 "$log" | sed 's/^/    /'
     failed=$((failed + 1))
     unexpected=$((unexpected + 1))

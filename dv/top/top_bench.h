@@ -17,6 +17,7 @@
 #include "tb_check.h"
 #include "tb_seed.h"
 #include "tb_wide.h"
+#include "top_tests.h"
 #include "verilated.h"
 
 namespace top {

@@ -2,10 +2,10 @@
 #include <cstdio>
 #include <vector>
 
-#include "../../top/top_bench.h"
-#include "../../top/top_jobs.h"
-#include "../../top/top_keys.h"
-#include "../../top/top_software.h"
+#include "../top_bench.h"
+#include "../top_jobs.h"
+#include "../top_keys.h"
+#include "../top_software.h"
 
 namespace {
 
@@ -268,7 +268,7 @@ class KeyBusTest {
 
 }  // namespace
 
-int main(int argc, char** argv) {
+TOP_TEST(top_keybus) {
   KeyBusTest test(argc, argv);
   test.start();
   test.delivery();

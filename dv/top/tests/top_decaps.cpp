@@ -6,11 +6,11 @@
 #include <string>
 #include <vector>
 
-#include "../../top/top_bench.h"
-#include "../../top/top_boundary.h"
-#include "../../top/top_keys.h"
-#include "../../top/top_probe.h"
-#include "../../top/top_software.h"
+#include "../top_bench.h"
+#include "../top_boundary.h"
+#include "../top_keys.h"
+#include "../top_probe.h"
+#include "../top_software.h"
 
 namespace {
 
@@ -192,7 +192,7 @@ void check_units(const UnitCounts& measured, const UnitCounts& expected, const s
 
 }  // namespace
 
-int main(int argc, char** argv) {
+TOP_TEST(top_decaps) {
   Bench bench("top_decaps", argc, argv, WATCHDOG);
   long& tb_checks = bench.tb_checks;
   Software sw(bench);

@@ -3,10 +3,10 @@
 #include <set>
 #include <vector>
 
-#include "../../top/top_bench.h"
-#include "../../top/top_jobs.h"
-#include "../../top/top_keys.h"
-#include "../../top/top_software.h"
+#include "../top_bench.h"
+#include "../top_jobs.h"
+#include "../top_keys.h"
+#include "../top_software.h"
 
 namespace {
 
@@ -25,7 +25,7 @@ bool only_record_written(Bench& bench, const Software& sw, size_t writes_before)
 
 }  // namespace
 
-int main(int argc, char** argv) {
+TOP_TEST(top_import_errors) {
   Bench bench("top_import_errors", argc, argv, WATCHDOG);
   long& tb_checks = bench.tb_checks;
   Software sw(bench);

@@ -3,10 +3,10 @@
 #include <cstdio>
 #include <vector>
 
-#include "../../top/top_bench.h"
-#include "../../top/top_jobs.h"
-#include "../../top/top_keys.h"
-#include "../../top/top_software.h"
+#include "../top_bench.h"
+#include "../top_jobs.h"
+#include "../top_keys.h"
+#include "../top_software.h"
 
 namespace {
 
@@ -377,7 +377,7 @@ class HostTest {
 
 }  // namespace
 
-int main(int argc, char** argv) {
+TOP_TEST(top_host) {
   HostTest test(argc, argv);
   test.start();
   test.import_all();

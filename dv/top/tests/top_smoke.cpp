@@ -14,6 +14,7 @@
 #include "dhk_model.h"
 #include "tb_check.h"
 #include "tb_seed.h"
+#include "top_tests.h"
 #include "tb_wide.h"
 #include "verilated.h"
 
@@ -329,7 +330,7 @@ Record read_record(Bench& bench, int index) {
 
 }  // namespace
 
-int main(int argc, char** argv) {
+TOP_TEST(top_smoke) {
   long tb_checks = 0;
   auto context = std::make_unique<VerilatedContext>();
   context->commandArgs(argc, argv);

@@ -1,2 +1,0 @@
--f rtl/filelists/dhk_top.f
---top-module dhk_top

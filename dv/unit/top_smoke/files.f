@@ -1,3 +1,0 @@
--f rtl/filelists/dhk_top.f
---top-module dhk_top
-dv/top/boundary.vlt
