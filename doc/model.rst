@@ -67,6 +67,37 @@ Decapsulation intermediates
 
 ``match`` is computed from the whole re-encrypted ciphertext, and the KAT test checks that it is true exactly when every ``lane_match`` entry is true. ``lane_match(x, c, d)`` is the rule the comparison lane and the decode lane must implement, Compress_d(x) = c, for d of 1, 4, 5, 10 and 11.
 
+Key generation and encapsulation intermediates
+----------------------------------------------
+
+``mlkem_keygen`` and ``mlkem_encaps`` take an optional ``KeyGenTrace`` or ``EncapsTrace`` in the same way. The top-level tests compare these values with the recombined shares on the unit ports and in the polynomial banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``KeyGenTrace::rho``, ``sigma``
+     - the two halves of G(d || k)
+   * - ``KeyGenTrace::s``, ``e``
+     - the CBD samples before the NTT, nonces 0 to k - 1 and k to 2k - 1
+   * - ``KeyGenTrace::s_hat``, ``e_hat``
+     - their NTTs
+   * - ``KeyGenTrace::as_hat``, ``t_hat``
+     - row i of A-hat o s-hat, and the same row plus e-hat_i
+   * - ``KeyGenTrace::a_hat_rows``
+     - A-hat[i][j] = SampleNTT(rho || j || i)
+   * - ``EncapsTrace::h``, ``K``, ``r``
+     - H(ek) and the two halves of G(m || H(ek))
+   * - ``EncapsTrace::t_hat``
+     - ByteDecode\ :sub:`12` of the ek
+   * - ``EncapsTrace::r_vec``, ``r_hat``, ``e1``, ``e2``
+     - the samples of K-PKE.Encrypt, as in ``DecapsTrace``
+   * - ``EncapsTrace::mu``
+     - Decompress\ :sub:`1` of m
+   * - ``EncapsTrace::u``, ``v``
+     - u and v before Compress
+
 Trivium
 -------
 
@@ -115,12 +146,14 @@ Validation
      - OpenSSL decapsulates the model's c to the model's K, the model returns K with m' = m
    * - implicit rejection
      - six single-bit flips in c1 and six in c2 per ciphertext (first and last bits included), OpenSSL gives the model's K-bar and the trace has ``match`` false
+   * - keygen and encaps traces
+     - G and the NTTs recomputed, t-hat equal to A-hat o s-hat + e-hat and to the ek, s-hat equal to the dk, CBD samples within eta, u and v compressing to c, the encaps samples and u, v equal to the re-encryption in the decaps trace of the same c
    * - trace
      - each field recomputed from the previous ones and from OpenSSL hashes, recompressed u' and v' equal c exactly on valid ciphertexts, one failing lane at the flipped coefficient when m' is unchanged
    * - ek and dk rules
      - coefficients q, q + 1, 4095 and a random value above q refused by ``ek_modulus_ok`` and by OpenSSL import, q - 1 accepted, altered H(ek) or ek refused by ``dk_hash_ok``
 
-The test makes about 15,300 checks and runs in under a second. We also ran it against hand-made faults in the model (tie rounding in Decompress, a sign in the inverse butterfly, the domain byte in key generation, a match flag ignoring content, one warm-up round short), and each one failed it.
+The test makes about 31,000 checks and runs in under a second. We also ran it against hand-made faults in the model (tie rounding in Decompress, a sign in the inverse butterfly, the domain byte in key generation, a match flag ignoring content, one warm-up round short), and each one failed it.
 
 Use in testbenches
 ------------------

@@ -63,13 +63,39 @@ struct KeyPair {
   Bytes ek;
   Bytes dk;
 };
-KeyPair mlkem_keygen(int pset, const uint8_t d[32], const uint8_t z[32]);
+struct KeyGenTrace {
+  Bytes rho;            // first half of G(d || k)
+  Bytes sigma;          // second half
+  std::vector<PolyVec> a_hat_rows;  // a_hat_rows[i][j] = A_hat[i][j]
+  PolyVec s;            // CBD samples, nonces 0 to k - 1
+  PolyVec e;            // CBD samples, nonces k to 2k - 1
+  PolyVec s_hat;
+  PolyVec e_hat;
+  PolyVec as_hat;       // A_hat o s_hat, row by row, before e_hat is added
+  PolyVec t_hat;
+};
+KeyPair mlkem_keygen(int pset, const uint8_t d[32], const uint8_t z[32], KeyGenTrace* trace = nullptr);
 
 struct EncapsResult {
   Bytes c;
   Bytes K;  // 32 bytes
 };
-EncapsResult mlkem_encaps(int pset, const Bytes& ek, const uint8_t m[32]);
+
+struct EncapsTrace {
+  Bytes h;              // H(ek)
+  Bytes K;              // first half of G(m || h)
+  Bytes r;              // second half of G(m || h)
+  PolyVec t_hat;        // ByteDecode_12 of the ek
+  std::vector<PolyVec> a_hat_rows;
+  PolyVec r_vec;        // CBD samples of r before the NTT
+  PolyVec r_hat;
+  PolyVec e1;
+  Poly e2;
+  Poly mu;              // Decompress_1(m)
+  PolyVec u;            // before Compress
+  Poly v;               // before Compress
+};
+EncapsResult mlkem_encaps(int pset, const Bytes& ek, const uint8_t m[32], EncapsTrace* trace = nullptr);
 
 struct DecapsTrace {
   PolyVec u;            // Decompress_du of c1

@@ -148,49 +148,79 @@ EncryptIntermediates kpke_encrypt(const Params& p, const Bytes& ek, const Bytes&
 }  // namespace
 
 // ML-KEM
-KeyPair mlkem_keygen(int pset, const uint8_t d[32], const uint8_t z[32]) {
+KeyPair mlkem_keygen(int pset, const uint8_t d[32], const uint8_t z[32], KeyGenTrace* trace) {
   const Params p = params(pset);
   const int k = p.k;
+  KeyGenTrace local;
+  KeyGenTrace& t = trace != nullptr ? *trace : local;
+  t = KeyGenTrace{};
 
   Bytes seed(d, d + 32);
   seed.push_back(uint8_t(k));
   Bytes g = sha3_512(seed);
-  const uint8_t* rho = g.data();
-  const uint8_t* sigma = g.data() + 32;
+  t.rho = slice(g, 0, 32);
+  t.sigma = slice(g, 32, 32);
 
-  std::vector<PolyVec> a_hat = expand_a(k, rho);
+  t.a_hat_rows = expand_a(k, t.rho.data());
   uint8_t nonce = 0;
-  PolyVec s_hat(k);
-  PolyVec e_hat(k);
-  for (int i = 0; i < k; ++i) s_hat[i] = ntt(sample_cbd(prf(p.eta1, sigma, nonce++), p.eta1));
-  for (int i = 0; i < k; ++i) e_hat[i] = ntt(sample_cbd(prf(p.eta1, sigma, nonce++), p.eta1));
+  t.s.resize(k);
+  t.e.resize(k);
+  for (int i = 0; i < k; ++i) t.s[i] = sample_cbd(prf(p.eta1, t.sigma.data(), nonce++), p.eta1);
+  for (int i = 0; i < k; ++i) t.e[i] = sample_cbd(prf(p.eta1, t.sigma.data(), nonce++), p.eta1);
+  t.s_hat.resize(k);
+  t.e_hat.resize(k);
+  for (int i = 0; i < k; ++i) t.s_hat[i] = ntt(t.s[i]);
+  for (int i = 0; i < k; ++i) t.e_hat[i] = ntt(t.e[i]);
 
   KeyPair kp;
   Bytes dk_pke;
+  t.as_hat.resize(k);
+  t.t_hat.resize(k);
   for (int i = 0; i < k; ++i) {
-    Poly acc = e_hat[i];
-    for (int j = 0; j < k; ++j) acc = poly_add(acc, basemul(a_hat[i][j], s_hat[j]));
-    Bytes t_enc = byte_encode(acc, 12);
+    Poly acc{};
+    for (int j = 0; j < k; ++j) acc = poly_add(acc, basemul(t.a_hat_rows[i][j], t.s_hat[j]));
+    t.as_hat[i] = acc;
+    t.t_hat[i] = poly_add(acc, t.e_hat[i]);
+    Bytes t_enc = byte_encode(t.t_hat[i], 12);
     kp.ek.insert(kp.ek.end(), t_enc.begin(), t_enc.end());
-    Bytes s_enc = byte_encode(s_hat[i], 12);
+    Bytes s_enc = byte_encode(t.s_hat[i], 12);
     dk_pke.insert(dk_pke.end(), s_enc.begin(), s_enc.end());
   }
-  kp.ek.insert(kp.ek.end(), rho, rho + 32);
+  kp.ek.insert(kp.ek.end(), t.rho.begin(), t.rho.end());
 
   kp.dk = concat(concat(dk_pke, kp.ek), sha3_256(kp.ek));
   kp.dk.insert(kp.dk.end(), z, z + 32);
   return kp;
 }
 
-EncapsResult mlkem_encaps(int pset, const Bytes& ek, const uint8_t m[32]) {
+EncapsResult mlkem_encaps(int pset, const Bytes& ek, const uint8_t m[32], EncapsTrace* trace) {
   const Params p = params(pset);
   if (ek.size() != p.ek_bytes) throw std::invalid_argument("ek length");
+  EncapsTrace local;
+  EncapsTrace& t = trace != nullptr ? *trace : local;
+  t = EncapsTrace{};
+
   Bytes msg(m, m + 32);
-  Bytes g = sha3_512(concat(msg, sha3_256(ek)));
+  t.h = sha3_256(ek);
+  Bytes g = sha3_512(concat(msg, t.h));
+  t.K = slice(g, 0, 32);
+  t.r = slice(g, 32, 32);
+
+  EncryptIntermediates e = kpke_encrypt(p, ek, msg, t.r);
+  t.t_hat.resize(p.k);
+  for (int i = 0; i < p.k; ++i) t.t_hat[i] = byte_decode(slice(ek, 384 * i, 384), 12);
+  t.a_hat_rows = e.a_hat;
+  t.r_vec = e.r_vec;
+  t.r_hat = e.r_hat;
+  t.e1 = e.e1;
+  t.e2 = e.e2;
+  t.mu = decode_message(msg);
+  t.u = e.u;
+  t.v = e.v;
 
   EncapsResult res;
-  res.K = slice(g, 0, 32);
-  res.c = kpke_encrypt(p, ek, msg, slice(g, 32, 32)).c;
+  res.K = t.K;
+  res.c = e.c;
   return res;
 }
 

@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <string>
 
 #include "dhk_model.h"
@@ -553,6 +554,68 @@ void check_ek_rules(int pset, const Bytes& ek, const Bytes& dk) {
   TB_CHECK(!dhk::dk_hash_ok(pset, bad_dk), "dk with altered ek accepted, set %d", pset);
 }
 
+// KEYGEN AND ENCAPS TRACES
+// Each intermediate is recomputed from its neighbours and tied to the encoded outputs.
+void check_keygen_trace(int pset, const Bytes& d, const Bytes& z, const dhk::KeyPair& kp) {
+  const dhk::Params p = dhk::params(pset);
+  dhk::KeyGenTrace t;
+  dhk::KeyPair traced = dhk::mlkem_keygen(pset, d.data(), z.data(), &t);
+  TB_CHECK(traced.ek == kp.ek && traced.dk == kp.dk, "keygen with a trace gives another key, set %d", pset);
+  Bytes g_in = d;
+  g_in.push_back(static_cast<uint8_t>(p.k));
+  Bytes g = dhk::sha3_512(g_in);
+  TB_CHECK(t.rho == Bytes(g.begin(), g.begin() + 32) && t.sigma == Bytes(g.begin() + 32, g.end()),
+           "rho or sigma of the keygen trace, set %d", pset);
+  TB_CHECK(Bytes(kp.ek.end() - 32, kp.ek.end()) == t.rho, "rho at the end of ek, set %d", pset);
+  for (int i = 0; i < p.k; ++i) {
+    TB_CHECK(t.s_hat[i] == dhk::ntt(t.s[i]) && t.e_hat[i] == dhk::ntt(t.e[i]), "s-hat or e-hat, set %d", pset);
+    TB_CHECK(t.t_hat[i] == dhk::poly_add(t.as_hat[i], t.e_hat[i]), "t-hat = A-hat o s-hat + e-hat, set %d", pset);
+    Bytes t_part(kp.ek.begin() + 384 * i, kp.ek.begin() + 384 * (i + 1));
+    Bytes s_part(kp.dk.begin() + 384 * i, kp.dk.begin() + 384 * (i + 1));
+    TB_CHECK(dhk::byte_decode(t_part, 12) == t.t_hat[i] && dhk::byte_decode(s_part, 12) == t.s_hat[i],
+             "t-hat or s-hat against the encoded key, set %d", pset);
+    for (int n = 0; n < N; ++n) {
+      int centered_s = t.s[i][n] > Q / 2 ? t.s[i][n] - Q : t.s[i][n];
+      int centered_e = t.e[i][n] > Q / 2 ? t.e[i][n] - Q : t.e[i][n];
+      TB_CHECK(std::abs(centered_s) <= p.eta1 && std::abs(centered_e) <= p.eta1, "CBD sample out of range, set %d",
+               pset);
+    }
+  }
+}
+
+void check_encaps_trace(int pset, const Bytes& dk, const Bytes& ek, const Bytes& m, const dhk::EncapsResult& enc) {
+  const dhk::Params p = dhk::params(pset);
+  dhk::EncapsTrace t;
+  dhk::EncapsResult traced = dhk::mlkem_encaps(pset, ek, m.data(), &t);
+  TB_CHECK(traced.c == enc.c && traced.K == enc.K && t.K == enc.K, "encaps with a trace differs, set %d", pset);
+  TB_CHECK(t.h == dhk::sha3_256(ek), "H(ek) of the encaps trace, set %d", pset);
+
+  // u and v compress and encode to c
+  Bytes c;
+  for (int i = 0; i < p.k; ++i) {
+    TB_CHECK(t.r_hat[i] == dhk::ntt(t.r_vec[i]), "r-hat = NTT(r), set %d", pset);
+    Poly compressed;
+    for (int n = 0; n < N; ++n) compressed[n] = dhk::compress(t.u[i][n], p.du);
+    Bytes part = dhk::byte_encode(compressed, p.du);
+    c.insert(c.end(), part.begin(), part.end());
+  }
+  Poly compressed;
+  for (int n = 0; n < N; ++n) compressed[n] = dhk::compress(t.v[n], p.dv);
+  Bytes part = dhk::byte_encode(compressed, p.dv);
+  c.insert(c.end(), part.begin(), part.end());
+  TB_CHECK(c == enc.c, "u and v of the encaps trace do not give c, set %d", pset);
+  for (int n = 0; n < N; ++n) {
+    TB_CHECK(t.mu[n] == ((m[n / 8] >> (n % 8) & 1) ? (Q + 1) / 2 : 0), "Decompress_1(m), set %d", pset);
+  }
+
+  // The re-encryption of a decapsulation follows the same path
+  dhk::DecapsTrace d;
+  dhk::mlkem_decaps(pset, dk, enc.c, &d);
+  TB_CHECK(d.r == t.r && d.r_vec == t.r_vec && d.e1 == t.e1 && d.e2 == t.e2 && d.u_prime == t.u &&
+               d.v_prime == t.v && d.a_hat_rows == t.a_hat_rows,
+           "encaps trace differs from the re-encryption of the decaps trace, set %d", pset);
+}
+
 void check_kem(int pset) {
   const dhk::Params p = dhk::params(pset);
   const int k = p.k;
@@ -574,6 +637,7 @@ void check_kem(int pset) {
              hex(kp.ek).c_str());
     TB_CHECK(raw_key(ossl_key, true) == kp.dk, "dk differs from OpenSSL, set %d key %d", pset, key);
     check_ek_rules(pset, kp.ek, kp.dk);
+    check_keygen_trace(pset, d, z, kp);
 
     // encapsulation to the model's ek
     EVP_PKEY* peer = EVP_PKEY_new_raw_public_key_ex(nullptr, ALG_NAMES[pset], nullptr, kp.ek.data(), kp.ek.size());
@@ -594,6 +658,7 @@ void check_kem(int pset) {
       TB_CHECK(ossl_encaps(peer, m, ossl_c, ossl_k), "OpenSSL encapsulate, set %d", pset);
       TB_CHECK(enc.c.size() == p.ct_bytes && enc.c == ossl_c, "c differs from OpenSSL, set %d", pset);
       TB_CHECK(enc.K == ossl_k, "encapsulated K differs from OpenSSL, set %d", pset);
+      check_encaps_trace(pset, kp.dk, kp.ek, m, enc);
 
       Bytes ossl_decapsulated;
       TB_CHECK(ossl_decaps(own, enc.c, ossl_decapsulated) && ossl_decapsulated == enc.K,
