@@ -48,14 +48,27 @@ test: $(addprefix $(BUILD)/unit/,$(addsuffix /sim,$(UNIT_TESTS))) \
 TB_SRC := $(wildcard dv/common/*.h dv/top/*.h dv/top/*.cpp dv/model/*.h)
 TOP_TB_SRC := dv/top/main.cpp $(wildcard dv/top/tests/*.cpp)
 
-# Every top-level test links into this one simulator, which runs the test named by +test=NAME.
-# All signals are public, because the tests recombine shares where they live inside the units.
-$(BUILD)/top/sim: dv/top/boundary.vlt $(TOP_TB_SRC) $(MODEL_SRC) $(TB_SRC) $(RTL_SRC)
+# TOP-LEVEL SIMULATOR
+# The model of dhk_top is built once as a library and every top-level test links against it,
+# so a change to one test recompiles only that test. All signals are public, because the tests
+# recombine shares where they live inside the units.
+TOP_MODEL := $(BUILD)/top/model
+VERILATOR_INCLUDE := $(shell verilator --getenv VERILATOR_ROOT)/include
+TOP_CXXFLAGS := $(CXXFLAGS) -I$(CURDIR)/dv/top -I$(TOP_MODEL) -I$(VERILATOR_INCLUDE) -I$(VERILATOR_INCLUDE)/vltstd
+TOP_OBJS := $(addprefix $(BUILD)/top/obj/,$(addsuffix .o,$(basename $(notdir $(TOP_TB_SRC) $(MODEL_SRC)))))
+vpath %.cpp dv/top dv/top/tests dv/model
+
+$(TOP_MODEL)/libVdhk_top.a: dv/top/boundary.vlt $(RTL_SRC)
+	@mkdir -p $(TOP_MODEL)
+	verilator $(filter-out --exe,$(VFLAGS)) -j 4 -f rtl/filelists/dhk_top.f --top-module dhk_top --public-flat-rw \
+		dv/top/boundary.vlt -Mdir $(TOP_MODEL) > $(TOP_MODEL)/build.log 2>&1 || { tail -40 $(TOP_MODEL)/build.log; exit 1; }
+
+$(BUILD)/top/obj/%.o: %.cpp $(TB_SRC) $(TOP_MODEL)/libVdhk_top.a
 	@mkdir -p $(dir $@)
-	verilator $(VFLAGS) -f rtl/filelists/dhk_top.f --top-module dhk_top --public-flat-rw -j 4 dv/top/boundary.vlt \
-		$(abspath $(TOP_TB_SRC) $(MODEL_SRC)) \
-		-CFLAGS "$(CXXFLAGS) -I$(CURDIR)/dv/top" -LDFLAGS -lcrypto -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 \
-		|| { tail -40 $(dir $@)build.log; exit 1; }
+	$(CXX) $(TOP_CXXFLAGS) -c -o $@ $<
+
+$(BUILD)/top/sim: $(TOP_OBJS) $(TOP_MODEL)/libVdhk_top.a
+	$(CXX) -o $@ $(TOP_OBJS) $(TOP_MODEL)/libVdhk_top.a $(TOP_MODEL)/libverilated.a -lcrypto -pthread -latomic
 
 .SECONDEXPANSION:
 $(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*) $(MODEL_SRC) $(TB_SRC) $(RTL_SRC)
