@@ -56,26 +56,44 @@ value from the design.
 Running a test
 --------------
 
-Each test is a folder ``dv/unit/top_<name>`` with a ``files.f`` that reads
-``rtl/filelists/dhk_top.f``, and its seed is a line in ``dv/tests/cases/seeds.txt``.
+Every test is a file ``dv/top/tests/<name>.cpp`` entered through ``TOP_TEST(name)``,
+and all of them link into one simulator that runs the test named by ``+test=NAME``.
+The seed of each test is a line in ``dv/tests/cases/seeds.txt``.
 
 .. code-block:: sh
 
-   make BUILD=build build/unit/top_host/sim
-   dv/run_tests.sh build top_host
+   make BUILD=build build/top/sim
+   dv/run_tests.sh build top/top_decaps
 
-A test prints its measurements, then the closing PASS or FAIL line. Every test has
-a watchdog on the total cycle count, and every wait inside a test has its own limit.
+A test declares its cases before it starts and opens them one at a time. Each case
+prints ``PASS test:case`` or ``FAIL test:case`` when it closes, and the closing line of
+the test follows the last case. A failed check or an RTL assertion inside a case fails
+that case, and the test carries on with the next one wherever the engine can still
+run. A planned case that was never reached, for example after the watchdog, fails as
+``not run``. The port rules of ``Bench`` are checked at every case boundary and fail
+the case that closes. A check made before the first case fails the case ``frame``.
+``dv/run_tests.sh`` tolerates a
+failed case only if ``dv/known_issues.txt`` lists it as ``test:case``.
+
+Every test has a watchdog on the total cycle count, and every wait inside a test has
+its own limit.
 
 Tests
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 80
+   :widths: 18 52 30
 
    * - test
      - what it checks
+     - cases
+   * - ``top_smoke``
+     - One IMPORT and one DECAPS at ML-KEM-768 with its own minimal bench, the
+       recombined streams named in ``doc/units/dhk_top.rst`` against the model in
+       dataflow order, and the AXI rules.
+     - ``sweep``, ``import_768_key0``, ``decaps_768_key0_model``,
+       ``boundaries_768_key0_model``, ``axi_protocol``
    * - ``top_decaps``
      - Two model keys per parameter set, imported into slots 0 and 1. For each
        key, DECAPS of a model ciphertext, of an OpenSSL ciphertext to the same
@@ -83,19 +101,27 @@ Tests
        K is read from memory and compared with the model (K-bar for the altered
        ones, which OpenSSL confirms). Each job must write only K and its record
        and take exactly ten entropy words. Every other c crosses a 4 KB
-       boundary. The unit ports listed below are recombined in every job and
-       each value of the model's trace must appear on its port.
+       boundary. The boundaries listed below are checked in every job. Per set,
+       the latency, the enabled cycles and the fresh bits, then the idle
+       figures.
+     - Per set, ``import_<set>_key<n>``, then ``decaps_<set>_key<n>_<c>``
+       and ``boundaries_<set>_key<n>_<c>`` for each c (``model``,
+       ``openssl``, ``u_flip0``, ``u_flip1``, ``v_flip0``, ``v_flip1``),
+       then ``latency_<set>``, ``enables_<set>`` and ``fresh_bits_<set>``.
+       After the last set, ``idle_inputs_held``, ``idle_flops``,
+       ``idle_clock_enables`` and ``decaps_after_idle``.
    * - ``top_import_errors``
      - HASH_MISMATCH and EK_MODULUS (values 3329 and 4095) over a valid slot,
        which is then empty and gives SLOT_EMPTY. EK_MODULUS on an ENCAPS input,
        with nothing written. s values from 3329 to 4095 at every parameter
        set, checked with valid and altered c. DMA_READ on the first, a middle
        and the last burst of a dk, and ES_FAILURE, each leaving the slot
-       empty. Descriptor checks (opcodes 0, 6 and 15, parameter set 3,
-       reserved words and bits, misaligned in_addr and key_addr, the wrong
-       parameter set, a buffer past 0xFFFFFFFF) give BAD_DESCRIPTOR with no
-       entropy drawn, no read other than the descriptor, and the target slot
-       unchanged.
+       empty. Descriptor checks give BAD_DESCRIPTOR with no entropy drawn, no
+       read other than the descriptor, and the target slot unchanged.
+     - ``hash_mismatch``, ``ek_modulus_<value>``, ``encaps_ek_modulus``,
+       ``unreduced_s_<set>_key<n>``, ``dma_read_first``, ``dma_read_middle``,
+       ``dma_read_last``, ``es_failure``, ``refusal_setup``, one
+       ``refuse_<field>`` case per descriptor check, ``slot0_after_refusals``
    * - ``top_host``
      - Ten jobs posted at once, with STATUS.QUEUED peaking at exactly 8. A
        completion ring of four entries holding back fetches until COMP_HEAD
@@ -104,6 +130,10 @@ Tests
        count zero. ``i_rst_n`` in the load and compute phases with a STATUS
        read in the first cycle after reset. The W1C interrupt, IRQ_ENABLE
        masking and the ERROR cause. Jobs under backpressure on every channel.
+     - ``import_768_slots``, ``queue_depth``, ``completion_ring_full``, ``doorbell_after_idle``,
+       ``abort_queued``, ``slots_after_abort``, ``soft_reset``,
+       ``reset_load_phase``, ``reset_compute_phase``, ``interrupt``,
+       ``backpressure``
    * - ``top_keybus``
      - Key-bus delivery with ready always and at random, ready in the last
        cycle before the timeout, timeout with ready held low (the offer lasts
@@ -111,6 +141,14 @@ Tests
        and soft reset during an offer, ENCAPS and KEYGEN with the key-bus
        policy, and KEYBUS_LOCK (set by writing 1, kept through soft reset,
        cleared by ``i_rst_n``).
+     - ``ready_always``, ``ready_random``, ``timeout_ready_last_cycle``,
+       ``timeout_ready_low``, ``job_after_timeout``, ``timeout_zero``,
+       ``abort_during_offer``, ``soft_reset_during_offer``,
+       ``encaps_keybus``, ``keygen_keybus``, ``decaps_generated_key``,
+       ``lock``
+
+Each test also has a first case (``sweep`` or ``sweep_and_import``) for the reset,
+the sweep and the ring setup.
 
 Unit boundaries
 ---------------

@@ -338,14 +338,18 @@ class Bench {
     TB_CHECK(resp == AXI_OKAY, "write of 0x%08x to 0x%03x answered %d", data, addr, resp);
   }
 
+  // CASES
+  void plan(const std::vector<std::string>& cases) { tb::plan_cases(name_, cases); }
+
+  // Port rules broken since the last case boundary fail the case that is closing.
+  void begin_case(const std::string& name) {
+    check_ports();
+    top::begin_case(name_, name);
+  }
+
   // VERDICT
   int finish() {
-    TB_CHECK(mem->protocol_errors() == 0, "AXI4 memory model saw %ld protocol errors", mem->protocol_errors());
-    TB_CHECK(lite->protocol_errors() == 0, "AXI4-Lite driver saw %ld protocol errors", lite->protocol_errors());
-    TB_CHECK(keybus->protocol_errors() == 0, "key-bus sink saw %ld protocol errors", keybus->protocol_errors());
-    TB_CHECK(port_errors == 0, "port monitor saw %ld errors", port_errors);
-    TB_CHECK(mem->max_reads_in_flight() <= 8, "%d reads in flight, more than eight", mem->max_reads_in_flight());
-    TB_CHECK(max_writes_outstanding <= 8, "%d writes awaiting response, more than eight", max_writes_outstanding);
+    check_ports();
     std::printf("cycles run: %lu\n", (unsigned long)cycle);
     return tb::finish(name_, tb_checks);
   }
@@ -354,6 +358,18 @@ class Bench {
   void port_error(const char* what) {
     if (port_errors < 20) std::fprintf(stderr, "ports: cycle %lu: %s\n", (unsigned long)cycle, what);
     ++port_errors;
+  }
+
+  void check_ports() {
+    PortCounts now{mem->protocol_errors(), lite->protocol_errors(), keybus->protocol_errors(), port_errors,
+                   mem->max_reads_in_flight(), max_writes_outstanding};
+    TB_CHECK(now.memory == checked_.memory, "AXI4 memory model saw %ld protocol errors", now.memory - checked_.memory);
+    TB_CHECK(now.lite == checked_.lite, "AXI4-Lite driver saw %ld protocol errors", now.lite - checked_.lite);
+    TB_CHECK(now.keybus == checked_.keybus, "key-bus sink saw %ld protocol errors", now.keybus - checked_.keybus);
+    TB_CHECK(now.ports == checked_.ports, "port monitor saw %ld errors", now.ports - checked_.ports);
+    TB_CHECK(now.reads <= 8 || checked_.reads > 8, "%d reads in flight, more than eight", now.reads);
+    TB_CHECK(now.writes <= 8 || checked_.writes > 8, "%d writes awaiting response, more than eight", now.writes);
+    checked_ = now;
   }
 
   void reset_tracking() {
@@ -406,8 +422,18 @@ class Bench {
     irq_prev_ = top->o_irq;
   }
 
+  struct PortCounts {
+    long memory = 0;
+    long lite = 0;
+    long keybus = 0;
+    long ports = 0;
+    int reads = 0;
+    int writes = 0;
+  };
+
   const char* name_;
   uint64_t seed_;
+  PortCounts checked_;
   std::unique_ptr<VerilatedContext> context_;
   uint64_t watchdog_;
   bool lite_addr_done_ = false;

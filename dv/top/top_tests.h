@@ -3,6 +3,8 @@
 #include <string>
 #include <vector>
 
+#include "tb_check.h"
+
 namespace top {
 
 // Every top-level test links into one simulator and is picked by +test=NAME.
@@ -19,6 +21,10 @@ inline std::vector<TestEntry>& test_registry() {
 struct TestRegistration {
   TestRegistration(const char* name, int (*run)(int, char**)) { test_registry().push_back({name, run}); }
 };
+
+// NAMED CASES
+// Closes the open case of the test, if any, and opens the next one.
+inline void begin_case(const std::string& test, const std::string& name) { tb::begin_case(test, name); }
 
 }  // namespace top
 

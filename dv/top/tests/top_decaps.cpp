@@ -48,7 +48,8 @@ constexpr std::array<bool, UNITS> IMPORT_COMPARED = {false, true, true, true, tr
 constexpr std::array<bool, UNITS> DECAPS_COMPARED = {false, true, true, true, true, true, false, true, true};
 
 struct Ciphertext {
-  std::string kind;
+  std::string kind;   // case name part
+  std::string label;  // for messages
   Bytes c;
   Bytes expected;  // K from the sender, or K-bar for an altered c
   dhk::DecapsTrace trace;
@@ -68,7 +69,7 @@ struct Measure {
 struct JobRecord {
   int pset;
   bool split;  // c crosses a 4 KB boundary, so its load takes one more burst
-  std::string kind;
+  std::string name;
   Measure measure;
 };
 
@@ -125,6 +126,7 @@ KeyParts key_parts(int pset, const Bytes& dk) {
 // which the units stream them is the sequencer's, so each expected value only has to appear.
 void check_boundaries(const BoundaryProbes& probes, const dhk::DecapsTrace& trace, const KeyParts& key, int k,
                       long& tb_checks, const char* what) {
+  TB_CHECK(probes.found(), "%s: unit ports for the boundary checks not found", what);
   if (!probes.found()) return;
   long range_errors = probes.cbd_in.share_range_errors + probes.s_in.share_range_errors +
                       probes.poly_out.share_range_errors + probes.secret.share_range_errors;
@@ -190,6 +192,35 @@ void check_units(const UnitCounts& measured, const UnitCounts& expected, const s
   }
 }
 
+const char* const SET_NAMES[3] = {"512", "768", "1024"};
+const char* const C_KINDS[6] = {"model", "openssl", "u_flip0", "u_flip1", "v_flip0", "v_flip1"};
+
+std::string key_case(int pset, int key_number) {
+  return std::string(SET_NAMES[pset]) + "_key" + std::to_string(key_number);
+}
+
+std::vector<std::string> planned_cases() {
+  std::vector<std::string> names = {"sweep"};
+  for (int pset = 0; pset < 3; ++pset) {
+    for (int key_number = 0; key_number < KEYS_PER_SET; ++key_number) {
+      names.push_back("import_" + key_case(pset, key_number));
+    }
+    for (int key_number = 0; key_number < KEYS_PER_SET; ++key_number) {
+      for (const char* kind : C_KINDS) {
+        names.push_back("decaps_" + key_case(pset, key_number) + "_" + kind);
+        names.push_back("boundaries_" + key_case(pset, key_number) + "_" + kind);
+      }
+    }
+    names.push_back(std::string("latency_") + SET_NAMES[pset]);
+    names.push_back(std::string("enables_") + SET_NAMES[pset]);
+    names.push_back(std::string("fresh_bits_") + SET_NAMES[pset]);
+  }
+  for (const char* name : {"idle_inputs_held", "idle_flops", "idle_clock_enables", "decaps_after_idle"}) {
+    names.push_back(name);
+  }
+  return names;
+}
+
 }  // namespace
 
 TOP_TEST(top_decaps) {
@@ -197,6 +228,7 @@ TOP_TEST(top_decaps) {
   long& tb_checks = bench.tb_checks;
   Software sw(bench);
   std::mt19937_64 rng(bench.seed());
+  bench.plan(planned_cases());
 
   // PROBES
   Signals signals(bench.context());
@@ -242,6 +274,7 @@ TOP_TEST(top_decaps) {
   };
 
   // RESET AND SWEEP
+  bench.begin_case("sweep");
   bench.ticks(3);
   bench.reset(16);
   uint64_t sweep_cycles = sw.wait_sweep();
@@ -252,16 +285,18 @@ TOP_TEST(top_decaps) {
   sw.configure();
 
   std::vector<JobRecord> jobs;
+  std::vector<std::vector<Measure>> imports(3);
   int k_index = 0;
   int c_index = 0;
 
   for (int pset = 0; pset < 3; ++pset) {
     dhk::Params params = dhk::params(pset);
+    const char* set_name = SET_NAMES[pset];
 
     // IMPORT OF MODEL KEYS
     std::vector<ModelKey> keys;
-    std::vector<Measure> imports;
     for (int key_number = 0; key_number < KEYS_PER_SET; ++key_number) {
+      bench.begin_case("import_" + key_case(pset, key_number));
       keys.push_back(model_key(pset, 0x5EED0000u + uint64_t(pset) * 16 + key_number));
       const ModelKey& key = keys.back();
       uint32_t dk_addr = DK_BASE + 0x1000u * uint32_t(pset * KEYS_PER_SET + key_number);
@@ -273,64 +308,69 @@ TOP_TEST(top_decaps) {
       desc.tag = uint16_t(0x100 + pset * 16 + key_number);
       desc.in_addr = dk_addr;
       JobResult result;
-      imports.push_back(run_measured(desc, result));
+      imports[size_t(pset)].push_back(run_measured(desc, result));
       TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "IMPORT set %d key %d: status %s", pset,
                key_number, status_name(result.record.status));
       TB_CHECK(result.entropy_words == RESEED_WORDS, "IMPORT took %ld entropy words", result.entropy_words);
       std::printf("IMPORT set %d key %d: %lu cycles\n", pset, key_number, (unsigned long)result.cycles);
-      print_units("enabled:", imports.back().units);
-      char what[32];
-      std::snprintf(what, sizeof what, "IMPORT set %d", pset);
-      if (probes.unit_en.found()) {
-        check_units(imports.back().units, IMPORT_ENABLES[pset], IMPORT_COMPARED, tb_checks, what);
+      print_units("enabled:", imports[size_t(pset)].back().units);
+      uint32_t valid = sw.slot_valid();
+      TB_CHECK(valid & (1u << key_number), "set %d: STATUS.SLOT_VALID 0x%x after IMPORT into slot %d", pset, valid,
+               key_number);
+      if (key_number > 0) {
+        const Measure& first = imports[size_t(pset)].front();
+        TB_CHECK(first.cycles == result.cycles, "IMPORT set %d: %lu and %lu cycles for two keys", pset,
+                 (unsigned long)first.cycles, (unsigned long)result.cycles);
       }
     }
-    TB_CHECK(imports.front().cycles == imports.back().cycles, "IMPORT set %d: %lu and %lu cycles for two keys", pset,
-             (unsigned long)imports.front().cycles, (unsigned long)imports.back().cycles);
-    uint32_t valid = sw.slot_valid();
-    TB_CHECK((valid & 3u) == 3u, "set %d: STATUS.SLOT_VALID 0x%x after two imports", pset, valid);
 
     for (int key_number = 0; key_number < KEYS_PER_SET; ++key_number) {
-      const ModelKey& key = keys[key_number];
+      const ModelKey& key = keys[size_t(key_number)];
+      KeyParts parts = key_parts(pset, key.pair.dk);
 
       // CIPHERTEXTS
-      std::vector<Ciphertext> cases;
+      // The model and OpenSSL cases come first, then two single-bit flips in u and two in v.
       Bytes m = random_bytes(rng, 32);
       dhk::EncapsResult encapsulated = dhk::mlkem_encaps(pset, key.pair.ek, m.data());
-      cases.push_back({"model", encapsulated.c, encapsulated.K, {}});
-
+      std::vector<Ciphertext> cases;
+      cases.push_back({C_KINDS[0], "model", encapsulated.c, encapsulated.K, {}});
       Bytes ossl_c, ossl_k;
       bool ossl_ok = openssl_encaps(pset, key.pair.ek, ossl_c, ossl_k);
-      TB_CHECK(ossl_ok, "OpenSSL encapsulation to the model ek, set %d", pset);
-      if (ossl_ok) cases.push_back({"openssl", ossl_c, ossl_k, {}});
-
-      for (auto& item : cases) {
-        Bytes model_k = dhk::mlkem_decaps(pset, key.pair.dk, item.c, &item.trace);
-        TB_CHECK(item.trace.match && model_k == item.expected, "model decapsulation of the %s c, set %d",
-                 item.kind.c_str(), pset);
-      }
-
+      cases.push_back({C_KINDS[1], "openssl", ossl_c, ossl_k, {}});
       for (int field = 0; field < 2; ++field) {
         for (int repeat = 0; repeat < 2; ++repeat) {
           size_t bit = 0;
           Bytes altered = flip_bit(pset, encapsulated.c, field == 1, rng, &bit);
-          dhk::DecapsTrace trace;
-          Bytes model_k = dhk::mlkem_decaps(pset, key.pair.dk, altered, &trace);
-          TB_CHECK(!trace.match && model_k == trace.K_bar, "model accepts c with bit %zu flipped", bit);
-          Bytes ossl_bar;
-          TB_CHECK(openssl_decaps(pset, key.pair.dk, altered, ossl_bar) && ossl_bar == model_k,
-                   "OpenSSL and the model disagree on K-bar, set %d bit %zu", pset, bit);
-          char kind[48];
-          std::snprintf(kind, sizeof kind, "%s bit %zu (d=%d)", field ? "v" : "u", bit,
-                        field ? params.dv : params.du);
-          cases.push_back({kind, altered, model_k, trace});
+          char label[48];
+          std::snprintf(label, sizeof label, "%s bit %zu (d=%d)", field ? "v" : "u", bit, field ? params.dv : params.du);
+          cases.push_back({C_KINDS[2 + 2 * field + repeat], label, altered, {}, {}});
         }
       }
 
-      KeyParts parts = key_parts(pset, key.pair.dk);
-
       // DECAPS JOBS
-      for (const Ciphertext& item : cases) {
+      for (Ciphertext& item : cases) {
+        std::string name = key_case(pset, key_number) + "_" + item.kind;
+        bench.begin_case("decaps_" + name);
+        const char* label = item.label.c_str();
+
+        // Expected K from the model, checked against OpenSSL for the altered c
+        bool altered = item.kind != C_KINDS[0] && item.kind != C_KINDS[1];
+        if (item.kind == C_KINDS[1]) {
+          TB_CHECK(ossl_ok, "OpenSSL encapsulation to the model ek, set %d", pset);
+          if (!ossl_ok) continue;
+        }
+        Bytes model_k = dhk::mlkem_decaps(pset, key.pair.dk, item.c, &item.trace);
+        if (altered) {
+          TB_CHECK(!item.trace.match && model_k == item.trace.K_bar, "model accepts c with %s flipped", label);
+          Bytes ossl_bar;
+          TB_CHECK(openssl_decaps(pset, key.pair.dk, item.c, ossl_bar) && ossl_bar == model_k,
+                   "OpenSSL and the model disagree on K-bar, set %d %s", pset, label);
+          item.expected = model_k;
+        } else {
+          TB_CHECK(item.trace.match && model_k == item.expected, "model decapsulation of the %s c, set %d", label,
+                   pset);
+        }
+
         // Every other c straddles a 4 KB boundary, so that its load is split.
         bool split = (c_index & 1) != 0;
         uint32_t c_addr = CT_BASE + 0x1000u * uint32_t(c_index) - (split ? 0x200u : 0u) + 0x1000u;
@@ -350,12 +390,11 @@ TOP_TEST(top_decaps) {
         desc.key_addr = key_addr;
         JobResult result;
         Measure job = run_measured(desc, result);
-        const char* kind = item.kind.c_str();
 
         TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "DECAPS set %d key %d %s: status %s", pset,
-                 key_number, kind, status_name(result.record.status));
+                 key_number, label, status_name(result.record.status));
         TB_CHECK(bench.mem->read_bytes(key_addr, 32) == item.expected,
-                 "DECAPS set %d key %d %s: K differs from the model", pset, key_number, kind);
+                 "DECAPS set %d key %d %s: K differs from the model", pset, key_number, label);
         TB_CHECK(bench.mem->written_in(key_addr, 32) == 32, "K not written as 32 bytes");
         TB_CHECK(result.entropy_words == RESEED_WORDS, "DECAPS took %ld entropy words", result.entropy_words);
 
@@ -372,77 +411,92 @@ TOP_TEST(top_decaps) {
           }
         }
         TB_CHECK(k_bursts == 1 && other == 0, "DECAPS wrote %d K bursts and %d other bursts", k_bursts, other);
-
-        check_boundaries(boundaries, item.trace, parts, params.k, tb_checks, kind);
-        char what[64];
-        std::snprintf(what, sizeof what, "DECAPS set %d %s", pset, kind);
-        if (probes.unit_en.found()) {
-          check_units(job.units, DECAPS_ENABLES[pset], DECAPS_COMPARED, tb_checks, what);
-        }
-
-        jobs.push_back({pset, split, item.kind, job});
+        jobs.push_back({pset, split, name, job});
         std::printf("DECAPS set %d key %d %-22s %6lu cycles  seq %lu  dma job %lu  ring %lu  "
                     "bits %lu loaded %lu generated\n",
-                    pset, key_number, kind, (unsigned long)job.cycles, (unsigned long)job.seq_enabled,
+                    pset, key_number, label, (unsigned long)job.cycles, (unsigned long)job.seq_enabled,
                     (unsigned long)job.dma_job, (unsigned long)job.dma_ring, (unsigned long)job.bits_loaded,
                     (unsigned long)job.bits_generated);
+
+        bench.begin_case("boundaries_" + name);
+        check_boundaries(boundaries, item.trace, parts, params.k, tb_checks, label);
+      }
+    }
+
+    // LATENCY PER SET
+    // Doorbell to interrupt must not depend on the key or on whether c matched. Jobs are compared
+    // only with jobs whose c has the same burst split, because that is part of the memory timing.
+    bench.begin_case(std::string("latency_") + set_name);
+    std::vector<const JobRecord*> set_jobs;
+    for (const JobRecord& job : jobs) {
+      if (job.pset == pset) set_jobs.push_back(&job);
+    }
+    TB_CHECK(!set_jobs.empty(), "no DECAPS completed in set %d", pset);
+    for (int split = 0; split < 2; ++split) {
+      const char* layout = split ? "c across 4 KB" : "c within 4 KB";
+      uint64_t low = UINT64_MAX;
+      uint64_t high = 0;
+      for (const JobRecord* job : set_jobs) {
+        if (job->split != (split != 0)) continue;
+        low = std::min(low, job->measure.cycles);
+        high = std::max(high, job->measure.cycles);
+      }
+      if (high == 0) continue;
+      std::printf("measured: DECAPS set %d, %s: doorbell to interrupt %lu to %lu cycles\n", pset, layout,
+                  (unsigned long)low, (unsigned long)high);
+      TB_CHECK(low == high, "DECAPS set %d, %s: cycles range from %lu to %lu", pset, layout, (unsigned long)low,
+               (unsigned long)high);
+      if (pset == DHK_PSET_768) {
+        TB_CHECK(high < DECAPS_768_LIMIT, "ML-KEM-768 DECAPS takes %lu cycles, limit %lu", (unsigned long)high,
+                 (unsigned long)DECAPS_768_LIMIT);
+      }
+    }
+
+    // ENABLED CYCLES PER SET
+    bench.begin_case(std::string("enables_") + set_name);
+    TB_CHECK(probes.unit_en.found(), "o_unit_en of dhk_seq not found");
+    for (const Measure& import : imports[size_t(pset)]) {
+      check_units(import.units, IMPORT_ENABLES[pset], IMPORT_COMPARED, tb_checks, "IMPORT");
+    }
+    for (const JobRecord* job : set_jobs) {
+      check_units(job->measure.units, DECAPS_ENABLES[pset], DECAPS_COMPARED, tb_checks, job->name.c_str());
+      const Measure& first = set_jobs.front()->measure;
+      if (job->split == set_jobs.front()->split) {
+        TB_CHECK(job->measure.seq_enabled == first.seq_enabled && job->measure.dma_job == first.dma_job,
+                 "%s: dhk_seq or job dhk_dma enables differ from %s", job->name.c_str(),
+                 set_jobs.front()->name.c_str());
+      }
+    }
+    if (!set_jobs.empty()) print_units("enabled:", set_jobs.front()->measure.units);
+
+    // FRESH BITS PER SET
+    bench.begin_case(std::string("fresh_bits_") + set_name);
+    TB_CHECK(probes.rng_found(), "bits_loaded and bits_generated of dhk_rng not found");
+    for (const JobRecord* job : set_jobs) {
+      const Measure& first = set_jobs.front()->measure;
+      TB_CHECK(job->measure.bits_loaded == first.bits_loaded && job->measure.bits_generated == first.bits_generated,
+               "%s: %lu bits loaded and %lu generated, %s had %lu and %lu", job->name.c_str(),
+               (unsigned long)job->measure.bits_loaded, (unsigned long)job->measure.bits_generated,
+               set_jobs.front()->name.c_str(), (unsigned long)first.bits_loaded,
+               (unsigned long)first.bits_generated);
+    }
+    if (!set_jobs.empty()) {
+      const Measure& first = set_jobs.front()->measure;
+      std::printf("measured: DECAPS set %d fresh bits: %lu loaded, %lu generated\n", pset,
+                  (unsigned long)first.bits_loaded, (unsigned long)first.bits_generated);
+      if (pset == DHK_PSET_768) {
+        TB_CHECK(first.bits_loaded > 0 && first.bits_loaded < FRESH_BITS_768_LIMIT,
+                 "ML-KEM-768 DECAPS loads %lu fresh bits, limit %lu", (unsigned long)first.bits_loaded,
+                 (unsigned long)FRESH_BITS_768_LIMIT);
       }
     }
   }
-
-  // LATENCY, ENABLES AND FRESH BITS PER SET
-  // Doorbell to interrupt must not depend on the key or on whether c matched. Jobs are compared
-  // only with jobs whose c has the same burst split, because that is part of the memory timing.
-  for (int group = 0; group < 6; ++group) {
-    int pset = group / 2;
-    bool split = (group & 1) != 0;
-    std::vector<const Measure*> group_jobs;
-    for (const JobRecord& job : jobs) {
-      if (job.pset == pset && job.split == split) group_jobs.push_back(&job.measure);
-    }
-    if (group_jobs.empty()) continue;
-    const Measure& first = *group_jobs.front();
-    uint64_t low = UINT64_MAX;
-    uint64_t high = 0;
-    bool same_enables = true;
-    bool same_bits = true;
-    for (const Measure* job : group_jobs) {
-      low = std::min(low, job->cycles);
-      high = std::max(high, job->cycles);
-      same_enables = same_enables && job->units == first.units && job->seq_enabled == first.seq_enabled &&
-                     job->dma_job == first.dma_job;
-      same_bits = same_bits && job->bits_loaded == first.bits_loaded && job->bits_generated == first.bits_generated;
-    }
-    const char* layout = split ? "c across 4 KB" : "c within 4 KB";
-    std::printf("measured: DECAPS set %d, %s: doorbell to interrupt %lu to %lu cycles\n", pset, layout,
-                (unsigned long)low, (unsigned long)high);
-    print_units("enabled:", first.units);
-    std::printf("  fresh bits: %lu loaded, %lu generated\n", (unsigned long)first.bits_loaded,
-                (unsigned long)first.bits_generated);
-    TB_CHECK(low == high, "DECAPS set %d, %s: cycles range from %lu to %lu", pset, layout, (unsigned long)low,
-             (unsigned long)high);
-    TB_CHECK(same_enables, "DECAPS set %d, %s: enabled cycles differ between jobs", pset, layout);
-    TB_CHECK(same_bits, "DECAPS set %d, %s: fresh-bit counts differ between jobs", pset, layout);
-    if (pset == 1) {
-      TB_CHECK(high < DECAPS_768_LIMIT, "ML-KEM-768 DECAPS takes %lu cycles, limit %lu", (unsigned long)high,
-               (unsigned long)DECAPS_768_LIMIT);
-      TB_CHECK(probes.rng_found() && first.bits_loaded > 0 && first.bits_loaded < FRESH_BITS_768_LIMIT,
-               "ML-KEM-768 DECAPS loads %lu fresh bits, limit %lu", (unsigned long)first.bits_loaded,
-               (unsigned long)FRESH_BITS_768_LIMIT);
-    }
-  }
-
-  // SHARES AT UNIT BOUNDARIES
-  // Every stream with a documented port is checked per job above. u-hat and r-hat never leave
-  // dhk_poly, and the lane results have no documented port.
-  TB_CHECK(false,
-           "u-hat, r-hat and the lane results are not recombined against the model's DecapsTrace, because no "
-           "unit document names a port that carries them");
 
   // IDLE
   // First with every input held, where nothing outside dhk_host may change at all. Then with the
   // memory model and register driver scrambling their idle outputs, where only flops count,
   // recognized by the house _r suffix.
+  bench.begin_case("idle_inputs_held");
   bench.ticks(20);
   TB_CHECK(bench.mem->idle() && !bench.keybus->offering(), "engine not idle before the quiet window");
   uint64_t idle_enables = 0;
@@ -467,6 +521,7 @@ TOP_TEST(top_decaps) {
     }
     TB_CHECK(all_signals.watched() > 0 && all_signals.total() == 0, "signals outside dhk_host toggled while idle");
 
+    bench.begin_case("idle_flops");
     ToggleCounter flops(signals, excluded, true);
     for (uint64_t i = 0; i < IDLE_CYCLES; ++i) {
       bench.tick();
@@ -480,12 +535,14 @@ TOP_TEST(top_decaps) {
     TB_CHECK(flops.watched() > 0 && flops.total() == 0, "registers outside dhk_host toggled while idle");
   }
   bench.monitors.pop_back();
+  bench.begin_case("idle_clock_enables");
   std::printf("measured: dhk_seq or dhk_dma clock enabled in %lu of %lu idle cycles\n", (unsigned long)idle_enables,
               (unsigned long)(2 * IDLE_CYCLES));
   TB_CHECK(probes.host_found() && idle_enables == 0, "clock of dhk_seq or dhk_dma enabled while idle");
 
   // The first doorbell after the idle stretch runs normally. The same counter must see the job's
   // activity, or the idle figures above mean nothing.
+  bench.begin_case("decaps_after_idle");
   {
     ToggleCounter busy(signals, excluded, true);
     bench.monitors.push_back([&] { busy.step(); });

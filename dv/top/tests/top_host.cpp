@@ -223,6 +223,7 @@ class HostTest {
     TB_CHECK(sw.slot_valid() == (0xFu & ~mask), "slots after abort with mask 0x%x: 0x%x", mask, sw.slot_valid());
 
     // Slots outside the mask keep their keys
+    bench.begin_case("slots_after_abort");
     for (int slot : {0, 1, 3}) jobs.decaps_fresh(PSET, slot, keys[slot], "slot kept through the abort");
     jobs.decaps(PSET, 2, Bytes(dhk::params(PSET).ct_bytes, 0x21), {}, DHK_ST_SLOT_EMPTY, "zeroized slot");
     jobs.import_ok(PSET, 2, keys[2].pair.dk);
@@ -379,16 +380,31 @@ class HostTest {
 
 TOP_TEST(top_host) {
   HostTest test(argc, argv);
+  Bench& bench = test.bench;
+  bench.plan({"sweep", "import_768_slots", "queue_depth", "completion_ring_full", "doorbell_after_idle",
+              "abort_queued", "slots_after_abort", "soft_reset", "reset_load_phase", "reset_compute_phase",
+              "interrupt", "backpressure"});
+  bench.begin_case("sweep");
   test.start();
+  bench.begin_case("import_768_slots");
   test.import_all();
+  bench.begin_case("queue_depth");
   test.queue_depth();
+  bench.begin_case("completion_ring_full");
   test.completion_ring_full();
+  bench.begin_case("doorbell_after_idle");
   test.long_idle();
+  bench.begin_case("abort_queued");
   test.abort_queued();
+  bench.begin_case("soft_reset");
   test.soft_reset();
+  bench.begin_case("reset_load_phase");
   test.reset_mid_job(150, "load phase");
+  bench.begin_case("reset_compute_phase");
   test.reset_mid_job(3000, "compute phase");
+  bench.begin_case("interrupt");
   test.interrupt();
+  bench.begin_case("backpressure");
   test.backpressure();
-  return test.bench.finish();
+  return bench.finish();
 }

@@ -1,6 +1,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <set>
+#include <string>
 #include <vector>
 
 #include "../top_bench.h"
@@ -31,6 +32,23 @@ TOP_TEST(top_import_errors) {
   Software sw(bench);
   Jobs jobs(bench, sw);
 
+  std::vector<std::string> planned = {"sweep", "hash_mismatch", "ek_modulus_3329", "ek_modulus_4095",
+                                      "encaps_ek_modulus"};
+  for (const char* set : {"512", "768", "1024"}) {
+    for (const char* key : {"key0", "key1"}) planned.push_back(std::string("unreduced_s_") + set + "_" + key);
+  }
+  for (const char* name : {"dma_read_first", "dma_read_middle", "dma_read_last", "es_failure", "refusal_setup",
+                           "refuse_opcode_0", "refuse_opcode_6", "refuse_opcode_15", "refuse_import_pset_3",
+                           "refuse_reserved_word5", "refuse_reserved_word7", "refuse_word0_bit6",
+                           "refuse_word0_bit7", "refuse_word0_bit10", "refuse_word0_bit11", "refuse_word0_bit13",
+                           "refuse_word0_bit14", "refuse_word0_bit15", "refuse_import_in_addr_8",
+                           "refuse_decaps_key_addr_16", "refuse_decaps_pset_3", "refuse_decaps_wrong_pset",
+                           "refuse_decaps_c_past_end", "slot0_after_refusals"}) {
+    planned.push_back(name);
+  }
+  bench.plan(planned);
+
+  bench.begin_case("sweep");
   bench.mem->config().ready_percent = 70;
   bench.mem->config().valid_percent = 70;
   bench.entropy->valid_percent = 80;
@@ -44,6 +62,7 @@ TOP_TEST(top_import_errors) {
   ModelKey key_b = model_key(1, 0xB0B);
 
   // HASH MISMATCH OVER A VALID SLOT
+  bench.begin_case("hash_mismatch");
   jobs.import_ok(1, 0, key_a.pair.dk);
   jobs.decaps_fresh(1, 0, key_a, "slot 0 after IMPORT");
   {
@@ -62,6 +81,7 @@ TOP_TEST(top_import_errors) {
   // EK COEFFICIENT AT OR ABOVE Q
   // H(ek) is recomputed over the altered ek, so that the modulus check alone refuses it.
   for (uint16_t value : {uint16_t(3329), uint16_t(4095)}) {
+    bench.begin_case("ek_modulus_" + std::to_string(value));
     jobs.import_ok(1, 1, key_a.pair.dk);
     Bytes bad = key_b.pair.dk;
     size_t index = jobs.rng()() % (256 * dhk::params(1).k);
@@ -80,6 +100,7 @@ TOP_TEST(top_import_errors) {
   }
 
   // ENCAPS OF AN EK WITH A VALUE OF Q
+  bench.begin_case("encaps_ek_modulus");
   {
     Bytes bad = key_b.pair.ek;
     size_t index = jobs.rng()() % (256 * dhk::params(1).k);
@@ -106,6 +127,8 @@ TOP_TEST(top_import_errors) {
   std::set<uint16_t> covered;
   for (int pset = 0; pset < 3; ++pset) {
     for (int key_number = 0; key_number < 2; ++key_number) {
+      const char* set_names[3] = {"512", "768", "1024"};
+      bench.begin_case(std::string("unreduced_s_") + set_names[pset] + "_key" + std::to_string(key_number));
       ModelKey key = model_key(pset, 0x5000u + uint64_t(pset) * 8 + key_number);
       Bytes dk = key.pair.dk;
       size_t count = size_t(256) * dhk::params(pset).k;
@@ -135,6 +158,7 @@ TOP_TEST(top_import_errors) {
   {
     const size_t dk_bytes = key_b.pair.dk.size();
     for (size_t target : {size_t(0), dk_bytes / 2, dk_bytes - 1}) {
+      bench.begin_case(target == 0 ? "dma_read_first" : target == dk_bytes - 1 ? "dma_read_last" : "dma_read_middle");
       jobs.import_ok(1, 3, key_a.pair.dk);
       TB_CHECK((sw.slot_valid() & 8u) != 0, "slot 3 not valid after IMPORT");
       uint32_t dk_addr = DK_AREA + 0x1000u * 63;
@@ -161,6 +185,7 @@ TOP_TEST(top_import_errors) {
   }
 
   // ENTROPY FAILURE DURING IMPORT
+  bench.begin_case("es_failure");
   {
     jobs.import_ok(1, 3, key_a.pair.dk);
     bench.entropy->fail_after(4);
@@ -179,10 +204,12 @@ TOP_TEST(top_import_errors) {
 
   // DESCRIPTOR CHECKS
   // Each refused IMPORT names slot 0, which holds key A. The slot must come through unchanged.
+  bench.begin_case("refusal_setup");
   jobs.import_ok(1, 0, key_a.pair.dk);
   uint32_t dk_addr = DK_AREA + 0x1000u * 62;
   bench.mem->write_bytes(dk_addr, key_b.pair.dk);
   struct Refusal {
+    std::string name;
     const char* what;
     Descriptor desc;
   };
@@ -196,47 +223,48 @@ TOP_TEST(top_import_errors) {
 
     Descriptor d = base;
     d.opcode = 0;
-    refusals.push_back({"opcode 0", d});
+    refusals.push_back({"refuse_opcode_0", "opcode 0", d});
     d = base;
     d.opcode = 6;
-    refusals.push_back({"opcode 6", d});
+    refusals.push_back({"refuse_opcode_6", "opcode 6", d});
     d = base;
     d.opcode = 15;
-    refusals.push_back({"opcode 15", d});
+    refusals.push_back({"refuse_opcode_15", "opcode 15", d});
     d = base;
     d.pset = 3;
-    refusals.push_back({"IMPORT with parameter set 3", d});
+    refusals.push_back({"refuse_import_pset_3", "IMPORT with parameter set 3", d});
     d = base;
     d.reserved[1] = 1;
-    refusals.push_back({"reserved word 5 non-zero", d});
+    refusals.push_back({"refuse_reserved_word5", "reserved word 5 non-zero", d});
     d = base;
     d.reserved[3] = 0x80000000u;
-    refusals.push_back({"reserved word 7 non-zero", d});
+    refusals.push_back({"refuse_reserved_word7", "reserved word 7 non-zero", d});
     for (uint32_t bit : {6u, 7u, 10u, 11u, 13u, 14u, 15u}) {
       d = base;
       d.word0_extra = 1u << bit;
-      refusals.push_back({"reserved bit of word 0", d});
+      refusals.push_back({"refuse_word0_bit" + std::to_string(bit), "reserved bit of word 0", d});
     }
     d = base;
     d.in_addr = dk_addr + 8;
-    refusals.push_back({"IMPORT in_addr 8 mod 16", d});
+    refusals.push_back({"refuse_import_in_addr_8", "IMPORT in_addr 8 mod 16", d});
 
     Descriptor decaps = base;
     decaps.opcode = DHK_OP_DECAPS;
     decaps.in_addr = CT_AREA + 0x3F000;
     decaps.key_addr = K_AREA + 0x8000 + 16;
-    refusals.push_back({"DECAPS key_addr 16 mod 32", decaps});
+    refusals.push_back({"refuse_decaps_key_addr_16", "DECAPS key_addr 16 mod 32", decaps});
     d = decaps;
     d.key_addr = K_AREA + 0x8000;
     d.pset = 3;
-    refusals.push_back({"DECAPS with parameter set 3", d});
+    refusals.push_back({"refuse_decaps_pset_3", "DECAPS with parameter set 3", d});
     d.pset = 0;
-    refusals.push_back({"DECAPS with the wrong parameter set", d});
+    refusals.push_back({"refuse_decaps_wrong_pset", "DECAPS with the wrong parameter set", d});
     d.pset = 1;
     d.in_addr = 0xFFFFFC00u;
-    refusals.push_back({"DECAPS c running past 0xFFFFFFFF", d});
+    refusals.push_back({"refuse_decaps_c_past_end", "DECAPS c running past 0xFFFFFFFF", d});
   }
   for (Refusal& refusal : refusals) {
+    bench.begin_case(refusal.name);
     refusal.desc.tag = jobs.next_tag();
     bench.mem->write_bytes(K_AREA + 0x8000, Bytes(32, 0x66));
     bench.mem->clear_written();
@@ -252,6 +280,7 @@ TOP_TEST(top_import_errors) {
              refusal.what, bench.mem->read_log().size() - reads_before);
     TB_CHECK((sw.slot_valid() & 1u) == 1u, "%s: slot 0 lost its key", refusal.what);
   }
+  bench.begin_case("slot0_after_refusals");
   jobs.decaps_fresh(1, 0, key_a, "slot 0 after the refused descriptors");
 
   return bench.finish();

@@ -109,23 +109,29 @@ class KeyBusTest {
   }
 
   void delivery() {
+    bench.begin_case("ready_always");
     decaps_on_bus(0, key_bus, Mode::ALWAYS, DHK_ST_OK, "ready always");
+    bench.begin_case("ready_random");
     bench.keybus->ready_percent = 20;
     for (int i = 0; i < 3; ++i) decaps_on_bus(0, key_bus, Mode::RANDOM, DHK_ST_OK, "random ready");
   }
 
   // TIMEOUT
   void timeout() {
+    bench.begin_case("timeout_ready_last_cycle");
     bench.write_ok(DHK_REG_KEYBUS_TIMEOUT, SHORT_TIMEOUT);
     decaps_on_bus(0, key_bus, Mode::AFTER, DHK_ST_OK, "ready in the last cycle", int(SHORT_TIMEOUT) - 1);
 
+    bench.begin_case("timeout_ready_low");
     decaps_on_bus(0, key_bus, Mode::NEVER, DHK_ST_KEYBUS_TIMEOUT, "ready held low");
     const KeyOffer& offer = bench.keybus->offers().back();
     TB_CHECK(offer.end - offer.start == SHORT_TIMEOUT, "withdrawn offer lasted %lu cycles, timeout %u",
              (unsigned long)(offer.end - offer.start), SHORT_TIMEOUT);
+    bench.begin_case("job_after_timeout");
     decaps_on_bus(0, key_bus, Mode::ALWAYS, DHK_ST_OK, "job after a timeout");
 
     // A timeout of zero counts as one
+    bench.begin_case("timeout_zero");
     bench.write_ok(DHK_REG_KEYBUS_TIMEOUT, 0);
     decaps_on_bus(0, key_bus, Mode::NEVER, DHK_ST_KEYBUS_TIMEOUT, "timeout of zero");
     TB_CHECK(bench.keybus->offers().back().end - bench.keybus->offers().back().start == 1,
@@ -136,6 +142,7 @@ class KeyBusTest {
 
   // ABORT AND SOFT RESET DURING THE OFFER
   void stop_during_offer(bool soft) {
+    bench.begin_case(soft ? "soft_reset_during_offer" : "abort_during_offer");
     const char* what = soft ? "soft reset during the offer" : "abort during the offer";
     bench.keybus->mode = Mode::NEVER;
     Descriptor desc;
@@ -168,6 +175,7 @@ class KeyBusTest {
 
   // ENCAPS WITH THE KEY-BUS POLICY
   void encaps() {
+    bench.begin_case("encaps_keybus");
     bench.keybus->mode = Mode::ALWAYS;
     Descriptor desc;
     desc.opcode = DHK_OP_ENCAPS;
@@ -201,6 +209,7 @@ class KeyBusTest {
 
   // KEYGEN WITH THE KEY-BUS POLICY
   void keygen() {
+    bench.begin_case("keygen_keybus");
     Descriptor desc;
     desc.opcode = DHK_OP_KEYGEN;
     desc.pset = PSET;
@@ -222,6 +231,7 @@ class KeyBusTest {
              "KEYGEN: slot 2 not valid with the key-bus policy (STATUS 0x%08x)", status);
 
     // OpenSSL encapsulates to the new ek, and the engine decapsulates on the key bus
+    bench.begin_case("decaps_generated_key");
     Bytes c, k;
     if (openssl_encaps(PSET, ek, c, k)) {
       Descriptor decaps;
@@ -246,6 +256,7 @@ class KeyBusTest {
   // KEY-BUS LOCK
   // Only i_rst_n clears the lock, so this runs last.
   void lock() {
+    bench.begin_case("lock");
     bench.write_ok(DHK_REG_KEYBUS_LOCK, 1);
     bench.write_ok(DHK_REG_KEYBUS_LOCK, 0);
     TB_CHECK(bench.read(DHK_REG_KEYBUS_LOCK) == 1, "KEYBUS_LOCK cleared by writing 0");
@@ -270,6 +281,10 @@ class KeyBusTest {
 
 TOP_TEST(top_keybus) {
   KeyBusTest test(argc, argv);
+  test.bench.plan({"sweep_and_import", "ready_always", "ready_random", "timeout_ready_last_cycle", "timeout_ready_low",
+                   "job_after_timeout", "timeout_zero", "abort_during_offer", "soft_reset_during_offer",
+                   "encaps_keybus", "keygen_keybus", "decaps_generated_key", "lock"});
+  test.bench.begin_case("sweep_and_import");
   test.start();
   test.delivery();
   test.timeout();

@@ -228,6 +228,9 @@ class Bench {
   explicit Bench(VerilatedContext* context, uint64_t seed)
       : context_(context), top_(new Top(context)), mem_(top_.get(), seed), lite_(top_.get(), seed + 1),
         entropy_(seed + 2) {
+    // An assertion failure fails the running case and the bench carries on.
+    context_->errorLimit(1 << 30);
+    tb::cases().assertion_errors = [context] { return long(context->errorCount()); };
     top_->i_clk = 0;
     top_->i_rst_n = 0;
     top_->eval();
@@ -338,8 +341,11 @@ TOP_TEST(top_smoke) {
   std::mt19937_64 rng(seed);
 
   Bench bench(context.get(), seed);
+  tb::plan_cases("top_smoke", {"sweep", "import_768_key0", "decaps_768_key0_model", "boundaries_768_key0_model",
+                               "axi_protocol"});
 
   // KEYS FROM THE MODEL
+  top::begin_case("top_smoke", "sweep");
   uint8_t d[32];
   uint8_t z[32];
   uint8_t m[32];
@@ -390,6 +396,7 @@ TOP_TEST(top_smoke) {
   const Job jobs[2] = {{"IMPORT", OP_IMPORT, DK_ADDR}, {"DECAPS", OP_DECAPS, C_ADDR}};
   for (int index = 0; index < 2; ++index) {
     const Job& job = jobs[index];
+    top::begin_case("top_smoke", index == 0 ? "import_768_key0" : "decaps_768_key0_model");
     bench.probes().clear();
     long es_before = bench.es_words();
     bench.mem().write_bytes(DESC_BASE + uint32_t(32 * index),
@@ -421,6 +428,7 @@ TOP_TEST(top_smoke) {
   // BOUNDARIES OF THE DECAPSULATION, in dataflow order
   // Each model intermediate must appear on its stream. The first one missing is the
   // boundary to look at, and the rest are printed for the report.
+  top::begin_case("top_smoke", "boundaries_768_key0_model");
   Boundaries& seen = bench.probes();
   int first_missing = -1;
   int step = 0;
@@ -521,6 +529,7 @@ TOP_TEST(top_smoke) {
   TB_CHECK(first_missing < 0, "first boundary that differs from the model is number %d in the list above",
            first_missing);
 
+  top::begin_case("top_smoke", "axi_protocol");
   TB_CHECK(bench.mem().protocol_errors() == 0, "AXI4 protocol errors: %ld", bench.mem().protocol_errors());
   TB_CHECK(bench.lite().protocol_errors() == 0, "AXI4-Lite protocol errors: %ld", bench.lite().protocol_errors());
   return tb::finish("top_smoke", tb_checks);
