@@ -185,6 +185,29 @@ the order, a value only has to appear on its port within the job.
    * - ``dhk_keyslot`` ``o_key_mem``
      - K, once with its valid and zero otherwise
 
+Three values never reach a port, so the harness reads them where they live, through the
+public signals of the build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - where
+     - expected values
+   * - slot RAMs of the three ``dhk_poly`` engines, read 460 cycles after each
+       POLY_NTT or POLY_INTT command, when its last word is written
+     - u-hat as the same public copy in every engine, r-hat as the sum of the
+       three engines mod q, every word below q
+   * - ``lane_match`` of ``dhk_pams`` while ``lane_valid`` is high
+     - Compress\ :sub:`d`\ (x) = c from the model, one result for every
+       coefficient of u' and then v', in stream order
+   * - ``match_r`` of ``dhk_pams`` in the ``o_key_valid`` cycle
+     - the model's match bit, exactly once a job
+
+Each bank is found as the ``mem`` array under the ``g_engine`` and ``g_slot`` blocks of
+the ``dhk_poly`` scope. The command is read from ``i_cmd`` of ``dhk_poly`` with the field
+layout of ``poly_cmd_t``.
+
 The unmask outputs that DECAPS must not use (``o_pub_coef`` of ``dhk_poly`` and
 ``o_rho`` of ``dhk_mkeccak``) must stay zero throughout.
 
@@ -234,8 +257,5 @@ nothing cannot pass.
 Known gaps
 ----------
 
-* u-hat and r-hat never leave ``dhk_poly``, and the lane results of ``dhk_pams``
-  have no documented port, so ``top_decaps`` fails a check that names them until a
-  port is documented.
 * Port probes cover DECAPS only. KEYGEN and ENCAPS appear in ``top_keybus``, and
   ENCAPS once more in ``top_import_errors``.

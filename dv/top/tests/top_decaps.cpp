@@ -8,6 +8,7 @@
 
 #include "../top_bench.h"
 #include "../top_boundary.h"
+#include "../top_internal.h"
 #include "../top_keys.h"
 #include "../top_probe.h"
 #include "../top_software.h"
@@ -75,7 +76,8 @@ struct JobRecord {
 
 // Hierarchical probes, each found by the ports that its unit document lists.
 struct Probes {
-  explicit Probes(const Signals& signals) : boundaries(signals) {
+  explicit Probes(const Signals& signals)
+      : boundaries(signals), banks(signals, boundaries.poly_scope), lane(signals) {
     host = outermost(signals, {"o_seq_clk_en", "o_dma_clk_en", "i_seq_dma_en", "o_desc_req_valid", "o_job_valid"});
     seq = outermost(signals, {"o_unit_en", "o_ring_hold", "o_rand_alloc", "o_sweep_busy", "i_job_valid"});
     rng = outermost(signals, {"i_alloc", "o_rand_mkeccak", "o_seed", "bits_loaded", "bits_generated"});
@@ -100,6 +102,8 @@ struct Probes {
   std::string host, seq, rng;
   SignalRef seq_en, dma_en, seq_dma_en, unit_en, bits_loaded, bits_generated;
   BoundaryProbes boundaries;
+  PolyBanks banks;
+  LaneProbe lane;
 };
 
 // Key parts as the units stream them: s-hat and t-hat decoded from dk, and z.
@@ -120,6 +124,41 @@ KeyParts key_parts(int pset, const Bytes& dk) {
   }
   parts.z.assign(dk.end() - 32, dk.end());
   return parts;
+}
+
+// u-hat and r-hat in the dhk_poly banks after their transforms, then the lane result of every
+// coefficient and the match bit of dhk_pams.
+void check_internal(const Probes& probes, const dhk::DecapsTrace& trace, int k, long& tb_checks, const char* what) {
+  const PolyBanks& banks = probes.banks;
+  TB_CHECK(banks.found(), "%s: dhk_poly command port or slot RAMs not found (%d of 24 RAMs)", what,
+           banks.rams_found());
+  TB_CHECK(banks.range_errors() == 0, "%s: %ld bank coefficients at or above q after a transform", what,
+           banks.range_errors());
+  for (int j = 0; j < k; ++j) {
+    TB_CHECK(banks.has_public(trace.u_hat[size_t(j)], PolyBanks::OP_NTT),
+             "%s: u-hat_%d not held copy by copy in any slot after a POLY_NTT (%zu transforms)", what, j,
+             banks.transforms.size());
+    TB_CHECK(banks.has_shared(trace.r_hat[size_t(j)], PolyBanks::OP_NTT),
+             "%s: r-hat_%d not the recombined value of any slot after a POLY_NTT (%zu transforms)", what, j,
+             banks.transforms.size());
+  }
+
+  const LaneProbe& lane = probes.lane;
+  TB_CHECK(lane.found(), "%s: lane result or match bit of dhk_pams not found", what);
+  TB_CHECK(lane.results.size() == trace.lane_match.size(), "%s: %zu lane results, the model has %zu", what,
+           lane.results.size(), trace.lane_match.size());
+  size_t wrong = 0;
+  size_t first_wrong = 0;
+  for (size_t i = 0; i < lane.results.size() && i < trace.lane_match.size(); ++i) {
+    if (lane.results[i] == trace.lane_match[i]) continue;
+    if (wrong++ == 0) first_wrong = i;
+  }
+  TB_CHECK(wrong == 0, "%s: %zu lane results differ from Compress_d(x) = c, first at coefficient %zu of the stream",
+           what, wrong, first_wrong);
+  std::printf("  %s: %zu transforms read from the banks, %zu lane results, %zu match bits\n", what,
+              banks.transforms.size(), lane.results.size(), lane.matches.size());
+  TB_CHECK(lane.matches.size() == 1 && lane.matches.front() == trace.match,
+           "%s: %zu match bits at o_key_valid, expected one equal to %d", what, lane.matches.size(), int(trace.match));
 }
 
 // Recombined shares and public streams of one DECAPS against the model's trace. The order in
@@ -246,6 +285,8 @@ TOP_TEST(top_decaps) {
   bench.monitors.push_back([&] {
     if (!counting || !bench.top->i_rst_n) return;
     boundaries.step();
+    probes.banks.step();
+    probes.lane.step();
     if (probes.host_found()) {
       if (probes.seq_en.value()) ++measure.seq_enabled;
       if (probes.dma_en.value()) ++(probes.seq_dma_en.value() ? measure.dma_job : measure.dma_ring);
@@ -260,6 +301,8 @@ TOP_TEST(top_decaps) {
   auto run_measured = [&](const Descriptor& desc, JobResult& result) {
     measure = Measure{};
     boundaries.clear();
+    probes.banks.clear();
+    probes.lane.clear();
     uint64_t loaded_before = probes.rng_found() ? probes.bits_loaded.value() : 0;
     uint64_t generated_before = probes.rng_found() ? probes.bits_generated.value() : 0;
     counting = true;
@@ -420,6 +463,7 @@ TOP_TEST(top_decaps) {
 
         bench.begin_case("boundaries_" + name);
         check_boundaries(boundaries, item.trace, parts, params.k, tb_checks, label);
+        check_internal(probes, item.trace, params.k, tb_checks, label);
       }
     }
 
