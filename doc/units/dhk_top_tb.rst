@@ -236,14 +236,16 @@ only with jobs whose c has the same 4 KB split.
      - ``o_unit_en`` of ``dhk_seq``, and ``o_seq_clk_en`` and ``o_dma_clk_en`` of
        ``dhk_host`` with ``dhk_dma`` split by ``i_seq_dma_en`` into job and ring
        traffic
-     - the program figures of ``dhk_seq``, identical per set
+     - the clock-enable table of the architecture document, identical per set
    * - toggles outside ``dhk_host`` over 10,000 idle cycles
      - snapshot of every public signal after each clock edge
      - zero
 
-The program figures of ``dhk_seq`` were taken with that unit's own memory and entropy
-stand-ins, so the dma and rng counts, and the keyslot count of IMPORT, which waits on
-its loads, are printed and not compared.
+The expected enabled cycles are typed into ``dv/top/top_enables.h`` from the
+clock-enable table of the architecture document, one row per
+program and parameter set, and nowhere else. A unit that the table does not fix (one
+that waits on memory, for example) is marked there and left out of the comparison.
+A job without a row fails its ``enables_<set>`` case.
 
 The idle figure is taken twice. In the first window every input is held, so no
 signal outside ``dhk_host`` may change at all. In the second the memory model and the

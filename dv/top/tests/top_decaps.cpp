@@ -8,6 +8,7 @@
 
 #include "../top_bench.h"
 #include "../top_boundary.h"
+#include "../top_enables.h"
 #include "../top_internal.h"
 #include "../top_keys.h"
 #include "../top_probe.h"
@@ -27,26 +28,6 @@ constexpr uint64_t SWEEP_LIMIT = 2048;
 constexpr uint64_t IDLE_CYCLES = 10000;
 constexpr long RESEED_WORDS = 10;
 constexpr int KEYS_PER_SET = 2;
-
-// UNIT ENABLES
-// Bit order of o_unit_en (unit_e of dhk_seq_pkg)
-constexpr int UNITS = 9;
-const char* const UNIT_NAMES[UNITS] = {"dma", "poly", "pams", "decode", "mkeccak", "xof", "rng", "cbd", "keyslot"};
-enum { DMA, POLY, PAMS, DECODE, MKECCAK, XOF, RNG, CBD, KEYSLOT };
-
-using UnitCounts = std::array<uint64_t, UNITS>;
-
-// Enabled cycles per job of the sequencer programs, memory policy. The dma and rng figures
-// include the memory and entropy waits of the sequencer's own test, and the keyslot figure
-// of IMPORT waits on its loads, so those are printed but not compared.
-const UnitCounts IMPORT_ENABLES[3] = {{1497, 0, 0, 0, 0, 179, 63, 0, 1425},
-                                      {2075, 0, 0, 0, 0, 254, 63, 0, 2015},
-                                      {2660, 0, 0, 0, 0, 329, 63, 0, 2612}};
-const UnitCounts DECAPS_ENABLES[3] = {{1893, 9721, 922, 299, 5084, 1578, 63, 1680, 1070},
-                                      {2463, 14142, 1222, 299, 6491, 3151, 63, 2240, 1588},
-                                      {3062, 19109, 1522, 299, 8387, 5250, 63, 2800, 2106}};
-constexpr std::array<bool, UNITS> IMPORT_COMPARED = {false, true, true, true, true, true, false, true, false};
-constexpr std::array<bool, UNITS> DECAPS_COMPARED = {false, true, true, true, true, true, false, true, true};
 
 struct Ciphertext {
   std::string kind;   // case name part
@@ -222,12 +203,14 @@ void print_units(const char* label, const UnitCounts& units) {
   std::printf("\n");
 }
 
-void check_units(const UnitCounts& measured, const UnitCounts& expected, const std::array<bool, UNITS>& compared,
-                 long& tb_checks, const char* what) {
+void check_units(const UnitCounts& measured, const char* program, int pset, long& tb_checks, const char* what) {
+  const ProgramEnables* row = find_enables(program, pset);
+  TB_CHECK(row != nullptr, "%s: the enable table has no %s row for set %d", what, program, pset);
+  if (!row) return;
   for (int u = 0; u < UNITS; ++u) {
-    if (!compared[size_t(u)]) continue;
-    TB_CHECK(measured[size_t(u)] == expected[size_t(u)], "%s: %s enabled %lu cycles, program figure %lu", what,
-             UNIT_NAMES[u], (unsigned long)measured[size_t(u)], (unsigned long)expected[size_t(u)]);
+    if (row->cycles[size_t(u)] == NOT_FIXED) continue;
+    TB_CHECK(measured[size_t(u)] == row->cycles[size_t(u)], "%s: %s enabled %lu cycles, table %lu", what,
+             UNIT_NAMES[u], (unsigned long)measured[size_t(u)], (unsigned long)row->cycles[size_t(u)]);
   }
 }
 
@@ -500,14 +483,15 @@ TOP_TEST(top_decaps) {
     bench.begin_case(std::string("enables_") + set_name);
     TB_CHECK(probes.unit_en.found(), "o_unit_en of dhk_seq not found");
     for (const Measure& import : imports[size_t(pset)]) {
-      check_units(import.units, IMPORT_ENABLES[pset], IMPORT_COMPARED, tb_checks, "IMPORT");
+      check_units(import.units, "IMPORT", pset, tb_checks, "IMPORT");
     }
     for (const JobRecord* job : set_jobs) {
-      check_units(job->measure.units, DECAPS_ENABLES[pset], DECAPS_COMPARED, tb_checks, job->name.c_str());
+      check_units(job->measure.units, "DECAPS", pset, tb_checks, job->name.c_str());
       const Measure& first = set_jobs.front()->measure;
       if (job->split == set_jobs.front()->split) {
-        TB_CHECK(job->measure.seq_enabled == first.seq_enabled && job->measure.dma_job == first.dma_job,
-                 "%s: dhk_seq or job dhk_dma enables differ from %s", job->name.c_str(),
+        TB_CHECK(job->measure.units == first.units && job->measure.seq_enabled == first.seq_enabled &&
+                     job->measure.dma_job == first.dma_job,
+                 "%s: unit, dhk_seq or job dhk_dma enables differ from %s", job->name.c_str(),
                  set_jobs.front()->name.c_str());
       }
     }
