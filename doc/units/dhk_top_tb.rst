@@ -229,9 +229,17 @@ only with jobs whose c has the same 4 KB split.
      - from the cycle the DESC_TAIL write takes effect to the first cycle of
        ``o_irq``
      - identical per set, ML-KEM-768 DECAPS under 14,000
-   * - fresh bits loaded and generated per job
-     - change of ``bits_loaded`` and ``bits_generated`` of ``dhk_rng`` over the job
-     - ML-KEM-768 DECAPS under 3,000,000 loaded
+   * - fresh bits per consumer and job
+     - width of each consumer register (600 for ``dhk_mkeccak``, 117 for
+       ``dhk_pams``, 114 for ``dhk_decode``, 12 for ``dhk_cbd``, 64 for
+       ``dhk_keyslot``) in every cycle that ``o_rand_alloc`` of ``dhk_seq``
+       names it, 48 bits in every cycle with residues, and 144 bits in the
+       cycle of a CBD draw and in the cycle after it
+     - ML-KEM-768 DECAPS under 3,000,000 with the reseed fill
+   * - ``bits_loaded`` and ``bits_generated`` of ``dhk_rng`` per job
+     - change over the job
+     - the consumer total plus the reseed fill, and the keystream blocks that
+       the allocations advance plus those of the fill
    * - enabled cycles per unit and job
      - ``o_unit_en`` of ``dhk_seq``, and ``o_seq_clk_en`` and ``o_dma_clk_en`` of
        ``dhk_host`` with ``dhk_dma`` split by ``i_seq_dma_en`` into job and ring
@@ -240,6 +248,14 @@ only with jobs whose c has the same 4 KB split.
    * - toggles outside ``dhk_host`` over 10,000 idle cycles
      - snapshot of every public signal after each clock edge
      - zero
+
+The fresh bits are counted outside ``dhk_rng``, at the sequencer's allocation, with
+the widths and chunk rules of the ``dhk_rng`` unit document. The reseed fill reaches no
+consumer, so it is added from the same document: 44 cycles of four residue chunks, of
+which the first 18 also carry twelve CBD chunks (4,704 bits loaded and 5,120 generated).
+A consumer's random input that takes a new non-zero value in a cycle after which it was
+not allocated is counted as an error. ``top_decaps`` prints the ML-KEM-768 figure per
+consumer in its log.
 
 The expected enabled cycles are typed into ``dv/top/top_enables.h`` from the
 clock-enable table of the architecture document, one row per

@@ -9,6 +9,7 @@
 #include "../top_bench.h"
 #include "../top_boundary.h"
 #include "../top_enables.h"
+#include "../top_fresh.h"
 #include "../top_internal.h"
 #include "../top_keys.h"
 #include "../top_probe.h"
@@ -44,8 +45,11 @@ struct Measure {
   uint64_t dma_job = 0;      // o_dma_clk_en with i_seq_dma_en
   uint64_t dma_ring = 0;     // o_dma_clk_en for ring traffic alone
   UnitCounts units{};        // o_unit_en of dhk_seq
-  uint64_t bits_loaded = 0;
-  uint64_t bits_generated = 0;
+  uint64_t bits_loaded = 0;     // change of bits_loaded of dhk_rng
+  uint64_t bits_generated = 0;  // change of bits_generated of dhk_rng
+  std::array<uint64_t, FreshBits::CONSUMERS> consumer_bits{};
+  uint64_t keystream_bits = 0;
+  long unallocated_loads = 0;
 };
 
 struct JobRecord {
@@ -58,7 +62,10 @@ struct JobRecord {
 // Hierarchical probes, each found by the ports that its unit document lists.
 struct Probes {
   explicit Probes(const Signals& signals)
-      : boundaries(signals), banks(signals, boundaries.poly_scope), lane(signals) {
+      : boundaries(signals),
+        banks(signals, boundaries.poly_scope),
+        lane(signals),
+        fresh(signals, outermost(signals, {"o_unit_en", "o_ring_hold", "o_rand_alloc", "o_sweep_busy", "i_job_valid"})) {
     host = outermost(signals, {"o_seq_clk_en", "o_dma_clk_en", "i_seq_dma_en", "o_desc_req_valid", "o_job_valid"});
     seq = outermost(signals, {"o_unit_en", "o_ring_hold", "o_rand_alloc", "o_sweep_busy", "i_job_valid"});
     rng = outermost(signals, {"i_alloc", "o_rand_mkeccak", "o_seed", "bits_loaded", "bits_generated"});
@@ -85,6 +92,7 @@ struct Probes {
   BoundaryProbes boundaries;
   PolyBanks banks;
   LaneProbe lane;
+  FreshBits fresh;
 };
 
 // Key parts as the units stream them: s-hat and t-hat decoded from dk, and z.
@@ -270,6 +278,7 @@ TOP_TEST(top_decaps) {
     boundaries.step();
     probes.banks.step();
     probes.lane.step();
+    probes.fresh.step();
     if (probes.host_found()) {
       if (probes.seq_en.value()) ++measure.seq_enabled;
       if (probes.dma_en.value()) ++(probes.seq_dma_en.value() ? measure.dma_job : measure.dma_ring);
@@ -286,12 +295,16 @@ TOP_TEST(top_decaps) {
     boundaries.clear();
     probes.banks.clear();
     probes.lane.clear();
+    probes.fresh.clear();
     uint64_t loaded_before = probes.rng_found() ? probes.bits_loaded.value() : 0;
     uint64_t generated_before = probes.rng_found() ? probes.bits_generated.value() : 0;
     counting = true;
     result = sw.run(desc);
     counting = false;
     measure.cycles = result.cycles;
+    measure.consumer_bits = probes.fresh.bits;
+    measure.keystream_bits = probes.fresh.keystream_bits;
+    measure.unallocated_loads = probes.fresh.unallocated_loads;
     if (probes.rng_found()) {
       measure.bits_loaded = probes.bits_loaded.value() - loaded_before;
       measure.bits_generated = probes.bits_generated.value() - generated_before;
@@ -498,24 +511,46 @@ TOP_TEST(top_decaps) {
     if (!set_jobs.empty()) print_units("enabled:", set_jobs.front()->measure.units);
 
     // FRESH BITS PER SET
+    // Each consumer's bits are counted outside dhk_rng from the allocation and the consumer's
+    // random input. Together with the reseed fill they must give dhk_rng's own counters.
     bench.begin_case(std::string("fresh_bits_") + set_name);
     TB_CHECK(probes.rng_found(), "bits_loaded and bits_generated of dhk_rng not found");
+    TB_CHECK(probes.fresh.found(), "random inputs or allocation not found:%s", probes.fresh.missing().c_str());
     for (const JobRecord* job : set_jobs) {
       const Measure& first = set_jobs.front()->measure;
-      TB_CHECK(job->measure.bits_loaded == first.bits_loaded && job->measure.bits_generated == first.bits_generated,
-               "%s: %lu bits loaded and %lu generated, %s had %lu and %lu", job->name.c_str(),
-               (unsigned long)job->measure.bits_loaded, (unsigned long)job->measure.bits_generated,
-               set_jobs.front()->name.c_str(), (unsigned long)first.bits_loaded,
-               (unsigned long)first.bits_generated);
+      const Measure& own = job->measure;
+      const char* name = job->name.c_str();
+      TB_CHECK(own.consumer_bits == first.consumer_bits && own.bits_loaded == first.bits_loaded &&
+                   own.bits_generated == first.bits_generated,
+               "%s: fresh-bit counts differ from %s", name, set_jobs.front()->name.c_str());
+      uint64_t consumed = 0;
+      for (uint64_t bits : own.consumer_bits) consumed += bits;
+      TB_CHECK(own.bits_loaded == consumed + FreshBits::fill_loaded(),
+               "%s: dhk_rng loaded %lu bits, consumers took %lu and the reseed fill %lu", name,
+               (unsigned long)own.bits_loaded, (unsigned long)consumed, (unsigned long)FreshBits::fill_loaded());
+      TB_CHECK(own.bits_generated == own.keystream_bits + FreshBits::fill_generated(),
+               "%s: dhk_rng generated %lu bits, allocations advance %lu and the reseed fill %lu", name,
+               (unsigned long)own.bits_generated, (unsigned long)own.keystream_bits,
+               (unsigned long)FreshBits::fill_generated());
+      TB_CHECK(own.unallocated_loads == 0, "%s: %ld random inputs took new bits without an allocation", name,
+               own.unallocated_loads);
     }
     if (!set_jobs.empty()) {
       const Measure& first = set_jobs.front()->measure;
-      std::printf("measured: DECAPS set %d fresh bits: %lu loaded, %lu generated\n", pset,
-                  (unsigned long)first.bits_loaded, (unsigned long)first.bits_generated);
+      uint64_t consumed = 0;
+      std::printf("measured: DECAPS set %d fresh bits per consumer:\n", pset);
+      for (int c = 0; c < FreshBits::CONSUMERS; ++c) {
+        std::printf("  %-20s %9lu\n", FreshBits::NAMES[c], (unsigned long)first.consumer_bits[size_t(c)]);
+        consumed += first.consumer_bits[size_t(c)];
+      }
+      std::printf("  %-20s %9lu\n  %-20s %9lu\n", "reseed fill", (unsigned long)FreshBits::fill_loaded(), "total",
+                  (unsigned long)(consumed + FreshBits::fill_loaded()));
+      std::printf("  dhk_rng counters: %lu loaded, %lu generated\n", (unsigned long)first.bits_loaded,
+                  (unsigned long)first.bits_generated);
       if (pset == DHK_PSET_768) {
-        TB_CHECK(first.bits_loaded > 0 && first.bits_loaded < FRESH_BITS_768_LIMIT,
-                 "ML-KEM-768 DECAPS loads %lu fresh bits, limit %lu", (unsigned long)first.bits_loaded,
-                 (unsigned long)FRESH_BITS_768_LIMIT);
+        uint64_t total = consumed + FreshBits::fill_loaded();
+        TB_CHECK(consumed > 0 && total < FRESH_BITS_768_LIMIT, "ML-KEM-768 DECAPS takes %lu fresh bits, limit %lu",
+                 (unsigned long)total, (unsigned long)FRESH_BITS_768_LIMIT);
       }
     }
   }
