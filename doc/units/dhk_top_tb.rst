@@ -76,7 +76,8 @@ the case that closes. A check made before the first case fails the case ``frame`
 failed case only if ``dv/known_issues.txt`` lists it as ``test:case``.
 
 Every test has a watchdog on the total cycle count, and every wait inside a test has
-its own limit.
+its own limit. The log gives the wall time of every case and of the whole test, so
+that the slow cases can be found when the run outgrows its CI budget.
 
 Tests
 -----

@@ -351,7 +351,7 @@ class Bench {
   int finish() {
     check_ports();
     std::printf("cycles run: %lu\n", (unsigned long)cycle);
-    return tb::finish(name_, tb_checks);
+    return top::finish(name_, tb_checks);
   }
 
  private:

@@ -1,5 +1,7 @@
 #pragma once
 
+#include <chrono>
+#include <cstdio>
 #include <string>
 #include <vector>
 
@@ -23,8 +25,45 @@ struct TestRegistration {
 };
 
 // NAMED CASES
+// Each case's wall time goes to the log just ahead of its verdict line.
+struct CaseClock {
+  std::string name;
+  std::chrono::steady_clock::time_point start;
+  bool open = false;
+};
+
+inline CaseClock& case_clock() {
+  static CaseClock clock;
+  return clock;
+}
+
+inline std::chrono::steady_clock::time_point& test_start() {
+  static std::chrono::steady_clock::time_point start = std::chrono::steady_clock::now();
+  return start;
+}
+
+inline void print_case_time() {
+  CaseClock& clock = case_clock();
+  if (!clock.open) return;
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - clock.start).count();
+  std::printf("wall time %s: %.2f s\n", clock.name.c_str(), seconds);
+  clock.open = false;
+}
+
 // Closes the open case of the test, if any, and opens the next one.
-inline void begin_case(const std::string& test, const std::string& name) { tb::begin_case(test, name); }
+inline void begin_case(const std::string& test, const std::string& name) {
+  test_start();
+  print_case_time();
+  tb::begin_case(test, name);
+  case_clock() = {test + ":" + name, std::chrono::steady_clock::now(), true};
+}
+
+inline int finish(const char* name, long checks) {
+  print_case_time();
+  double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - test_start()).count();
+  std::printf("wall time %s: %.2f s from the first case\n", name, seconds);
+  return tb::finish(name, checks);
+}
 
 }  // namespace top
 

@@ -532,5 +532,5 @@ TOP_TEST(top_smoke) {
   top::begin_case("top_smoke", "axi_protocol");
   TB_CHECK(bench.mem().protocol_errors() == 0, "AXI4 protocol errors: %ld", bench.mem().protocol_errors());
   TB_CHECK(bench.lite().protocol_errors() == 0, "AXI4-Lite protocol errors: %ld", bench.lite().protocol_errors());
-  return tb::finish("top_smoke", tb_checks);
+  return top::finish("top_smoke", tb_checks);
 }
