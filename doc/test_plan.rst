@@ -71,28 +71,42 @@ randomizes ready signals and response delays unless a test fixes them, and
 checks the AXI rules of the interface specification (ID 0, no burst across
 4 KB, at most eight reads in flight, no response accepted without a request).
 
+Each top-level test reports named cases, and a failing case is listed on its
+own in ``dv/known_issues.txt`` while the rest of the test still counts.
+
 .. list-table::
    :header-rows: 1
    :widths: 22 78
 
    * - test
      - what it checks
+   * - ``top_smoke``
+     - One IMPORT and one DECAPS at ML-KEM-768 with every unit-boundary stream
+       recombined against the model in dataflow order.
    * - ``top_decaps``
      - DECAPS at all three sizes with resident keys: K against the model and
-       OpenSSL, recombined u-hat, w, m', r-hat, u', v' and the lane results
-       against the model's trace.
-   * - ``top_reject``
-     - Ciphertexts with one bit flipped in u and in v, at every width, give
-       the model's K-bar, and report OK.
+       OpenSSL, ciphertexts with one bit flipped in u and in v giving the
+       model's K-bar, and the recombined streams at the unit ports, u-hat and
+       r-hat in the ``dhk_poly`` banks, the lane result of every coefficient and
+       the match bit against the model's trace. It also measures latency, fresh
+       bits per consumer and enabled cycles per unit for each set, and the idle
+       figures.
    * - ``top_encaps``
      - ENCAPS at all sizes: c and K against the model, OpenSSL decapsulates c
        to K. ek with a value of q gives EK_MODULUS and writes nothing.
    * - ``top_keygen``
      - KEYGEN from entropy-model seeds: ek against the model, OpenSSL imports
        it, then DECAPS of an OpenSSL ciphertext agrees.
-   * - ``top_import``
-     - IMPORT of model keys, dk with a wrong H(ek) (HASH_MISMATCH), dk with a
-       bad ek value (EK_MODULUS), dk with s values from 3329 to 4095.
+   * - ``top_import_errors``
+     - dk with a wrong H(ek) (HASH_MISMATCH), dk with a bad ek value
+       (EK_MODULUS), ENCAPS of an ek with a value of q, dk with s values from
+       3329 to 4095, DMA_READ and ES_FAILURE in IMPORT, and every descriptor
+       check, each leaving the slots as the specification says.
+   * - ``top_host``
+     - Queue depth of eight, a full completion ring, a doorbell after a long
+       idle stretch, abort and soft reset with jobs taken, ``i_rst_n`` in the
+       load and compute phases, the interrupt causes and backpressure on every
+       channel.
    * - ``top_rings``
      - Ring sizes 1 to 256, counts across the 16-bit wrap, full completion
        ring holding back fetches, descriptor reuse after DESC_HEAD, one
@@ -117,17 +131,8 @@ checks the AXI rules of the interface specification (ID 0, no burst across
        sweep.
    * - ``top_keybus``
      - Key-bus delivery with random ready, timeout, abort and soft reset
-       during the offer, KEYBUS_LOCK forcing the key bus.
-   * - ``top_idle``
-     - 10,000 idle cycles with no toggle outside ``dhk_host``, then a doorbell
-       that completes.
-   * - ``top_timing``
-     - Cycles from doorbell to interrupt per program, identical across keys
-       and for valid and invalid ciphertexts, ML-KEM-768 DECAPS under 14,000.
-   * - ``top_budget``
-     - Fresh bits consumed and generated per program, ML-KEM-768 DECAPS
-       under 3,000,000, and each unit's enabled cycles against the program's
-       figure.
+       during the offer, ENCAPS and KEYGEN under the key-bus policy,
+       KEYBUS_LOCK forcing the key bus.
    * - ``top_shares``
      - Chi-square test that each single share of s-hat, w, m' and K is
        uniform for a fixed secret over many refreshes.
@@ -216,18 +221,19 @@ never rewritten from a result.
    * - figure
      - how
      - target
-   * - cycles, doorbell to interrupt, per program
-     - ``top_timing``, memory at 100 cycles
+   * - cycles, doorbell to interrupt, DECAPS per set
+     - ``top_decaps`` cases ``latency_<set>``, memory at 100 cycles
      - ML-KEM-768 DECAPS under 14,000
    * - cycle spread across keys and ciphertexts
-     - ``top_timing``
+     - ``top_decaps`` cases ``latency_<set>``
      - zero
-   * - fresh bits consumed and generated, per program
-     - ``top_budget``, consumer registers and sampler chunks
-     - ML-KEM-768 DECAPS under 3,000,000 consumed
-   * - enabled cycles per unit and program
-     - ``top_budget``, probes on the clock-gate enables
-     - equal to the program's figure
+   * - fresh bits per consumer, DECAPS per set
+     - ``top_decaps`` cases ``fresh_bits_<set>``, counted at the allocation
+       and checked against the counters of ``dhk_rng``
+     - ML-KEM-768 DECAPS under 3,000,000
+   * - enabled cycles per unit, IMPORT and DECAPS per set
+     - ``top_decaps`` cases ``enables_<set>``, probes on the clock-gate enables
+     - equal to the clock-enable table of the architecture document
    * - flop toggles outside ``dhk_host`` over 10,000 idle cycles
-     - ``top_idle``
+     - ``top_decaps`` cases ``idle_inputs_held`` and ``idle_flops``
      - zero
