@@ -41,10 +41,10 @@ struct Ciphertext {
 // What one job costs, from doorbell to interrupt.
 struct Measure {
   uint64_t cycles = 0;
-  uint64_t seq_enabled = 0;  // o_seq_clk_en of dhk_host
-  uint64_t dma_job = 0;      // o_dma_clk_en with i_seq_dma_en
-  uint64_t dma_ring = 0;     // o_dma_clk_en for ring traffic alone
-  UnitCounts units{};        // o_unit_en of dhk_seq
+  uint64_t seq_enabled = 0;     // o_seq_clk_en of dhk_host
+  uint64_t dma_job = 0;         // o_dma_clk_en with i_seq_dma_en
+  uint64_t dma_ring = 0;        // o_dma_clk_en for ring traffic alone
+  UnitCounts units{};           // o_unit_en of dhk_seq
   uint64_t bits_loaded = 0;     // change of bits_loaded of dhk_rng
   uint64_t bits_generated = 0;  // change of bits_generated of dhk_rng
   std::array<uint64_t, FreshBits::CONSUMERS> consumer_bits{};
@@ -62,12 +62,12 @@ struct JobRecord {
 // Hierarchical probes, each found by the ports that its unit document lists.
 struct Probes {
   explicit Probes(const Signals& signals)
-      : boundaries(signals),
+      : seq(outermost(signals, {"o_unit_en", "o_ring_hold", "o_rand_alloc", "o_sweep_busy", "i_job_valid"})),
+        boundaries(signals),
         banks(signals, boundaries.poly_scope),
         lane(signals),
-        fresh(signals, outermost(signals, {"o_unit_en", "o_ring_hold", "o_rand_alloc", "o_sweep_busy", "i_job_valid"})) {
+        fresh(signals, seq) {
     host = outermost(signals, {"o_seq_clk_en", "o_dma_clk_en", "i_seq_dma_en", "o_desc_req_valid", "o_job_valid"});
-    seq = outermost(signals, {"o_unit_en", "o_ring_hold", "o_rand_alloc", "o_sweep_busy", "i_job_valid"});
     rng = outermost(signals, {"i_alloc", "o_rand_mkeccak", "o_seed", "bits_loaded", "bits_generated"});
     seq_en = signals.find(host, "o_seq_clk_en");
     dma_en = signals.find(host, "o_dma_clk_en");
@@ -87,7 +87,7 @@ struct Probes {
   bool host_found() const { return seq_en.found() && dma_en.found() && seq_dma_en.found(); }
   bool rng_found() const { return bits_loaded.found() && bits_generated.found(); }
 
-  std::string host, seq, rng;
+  std::string seq, host, rng;
   SignalRef seq_en, dma_en, seq_dma_en, unit_en, bits_loaded, bits_generated;
   BoundaryProbes boundaries;
   PolyBanks banks;
