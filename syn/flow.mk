@@ -1,6 +1,7 @@
 # LAYOUT FLOW
 ORFS_DIR     = $(abspath $(BUILD))/orfs
 ORFS_RESULTS = $(ORFS_DIR)/results/asap7/$(DESIGN)/base
+ORFS_REPORTS = $(ORFS_DIR)/reports/asap7/$(DESIGN)/base
 ORFS_CORES  ?= 2
 ORFS = $(MAKE) --no-print-directory -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	DESIGN=$(DESIGN) WORK_HOME=$(ORFS_DIR) NUM_CORES=$(ORFS_CORES)
@@ -11,6 +12,7 @@ synth:
 	$(NEED_DESIGN)
 	$(ORFS) synth
 	DHK_PRE_PLACE=1 $(ORFS) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=dhk_synth_timing
+	set -o pipefail; python3 syn/synth_report.py $(DESIGN) $(ORFS_RESULTS) $(ORFS_REPORTS) | tee $(ORFS_REPORTS)/dhk_synth_summary.txt
 
 pnr:
 	$(NEED_DESIGN)
