@@ -15,7 +15,8 @@ File                       Contents
 syn/config.mk              Flow configuration for any block
 syn/constraint.sdc         Clock and port constraints for any block
 syn/flow.mk                make synth, make pnr and make netlist-check
-syn/timing.tcl             Timing report of the synthesized netlist at both corners
+syn/timing.tcl             Timing summary and worst paths of the synthesized netlist
+syn/synth_report.py        Figures of make synth and the check of gadget instances
 syn/pnr_check.tcl          Routing, DRC and timing checks of the finished layout
 syn/netlist_check.tcl      Structural query on randomness and share separation
 =========================  ===============================================================
@@ -76,6 +77,56 @@ top level feeds it through a buffer tree that layout builds.
 
 Note that a combinational path from an input to an output of a block gets 500 ps under
 these budgets. Such feedthroughs are reported below where they are the worst path.
+
+Synthesis report
+----------------
+
+make synth ends with two steps on the synthesized netlist. syn/timing.tcl loads it in
+OpenROAD with the SDC, and syn/synth_report.py reads what the flow and the timing step
+wrote. The report fails the target on a missing file or section and on any line of the
+timing summary that it does not recognise.
+
+The timing summary holds the worst and total negative setup slack and the worst hold
+slack at both corners. Every endpoint at the slow corner is taken once at its worst path
+and assigned to a unit, which is the first instance below the top (u_rng, u_poly and so
+on). An endpoint in the top module itself counts for the design, and an output port
+counts as "port". The full paths are written to dhk_synth_paths.rpt beside the summary.
+
+=============================  ==============================================================
+Printed                        Source
+=============================  ==============================================================
+Cells, area, macros            synth_stat.txt, with cells and macros counted again from the
+                               netlist, which must agree
+Setup WNS and TNS (WC)         worst_slack and total_negative_slack at the slow corner
+Hold WNS (BC)                  worst_slack -min at the fast corner
+Ten worst setup paths          slack, unit of the startpoint and of the endpoint
+Setup by unit                  worst slack, endpoints and failing endpoints of each unit,
+                               and the worst path of the ten worst units
+Registers, clocked             all_registers against the registers that a clock reaches
+Unconstrained endpoints        check_setup -unconstrained_endpoints
+Gadget instances               the elaborated RTL against the netlist, per gadget type
+=============================  ==============================================================
+
+The target fails when setup slack at the slow corner is negative, when a register has no
+clock, when the Yosys check of the netlist (synth_check.txt) reports a problem, or when a
+gadget count differs. Hold slack before placement is printed but does not fail the target,
+because the clocks are still ideal and no hold buffer has been inserted. make pnr judges
+hold.
+
+The gadget check compares two views of the same block. The RTL view is the elaboration
+that the flow writes before synthesis (read_slang with --keep-hierarchy, every instance
+kept). The netlist view is 1_2_yosys.v. In both, a module is counted once for every place
+it is instantiated. For dhk_hpc2_and, dhk_ref_arith, dhk_mul_arith, dhk_keyslot_ref_bool
+and dhk_share_gate, the counts must be equal, and every instance must carry keep_hierarchy
+in the RTL. Every kept module must also appear in the netlist under its own name as often
+as in the RTL. The unmask modules dhk_unmask_arith and dhk_unmask_bool are flattened on
+purpose, so for them the check looks for each of their share gates in the netlist.
+
+We confirmed that the checks can fail on copies of the dhk_pams results. With one gadget
+instance renamed in the netlist, the report gave 39 gadgets in the RTL against 38 in the
+netlist, named the missing module and found the cell counts apart. A stray line in the
+timing summary, a missing corner, a negative setup figure, unclocked registers and a
+problem count in synth_check.txt each failed it as well.
 
 Netlist check
 -------------
@@ -141,20 +192,67 @@ slack at the fast corner (BC), both before placement, with ideal clocks and no w
 Block             Cells    Area (um2)  Setup WNS    Hold WNS    Worst setup path
                                        (ps)         BC (ps)
 ================  =======  ==========  ===========  ==========  ================================
+dhk_top           396,063  69,639      359.2        1.6         Trivium state of dhk_rng into
+                                                                its keystream buffer
 dhk_poly          50,449   11,744      688.8        4.2         into the control word u_ctrl.o_ctl
 dhk_poly_engine   16,457   3,865       467.7        -17.8       i_ctl into butterfly pre stage
 dhk_keyslot       33,350   13,921      228.1        1.1         i_res through dhk_ref_arith
 dhk_host          8,603    1,185       260.0        25.7        i_slot_info to o_job (feedthrough)
+dhk_xof           26,943   4,224       1,090.5      1.5         i_cmd_valid into the rate register
+dhk_cbd           21,165   2,938       474.4        18.7        i_res into the refresh of the
+                                                                second B2A multiply
+dhk_pams          18,018   2,950       454.2        22.0        i_code into the interval bound
+                                                                products of the lane
+dhk_decode        11,218   2,021       1,253.3      22.0        i_cmd_valid into the message
+                                                                register
 ================  =======  ==========  ===========  ==========  ================================
 
-The negative hold slack of dhk_poly_engine is on the read address of its bank RAMs,
-which comes straight from an input port in that build. The macros need 50 ps of hold.
-In dhk_poly the address comes from a register of the controller and holds with 4.2 ps.
-Hold is repaired in layout.
+The whole engine meets 400 MHz before placement with no negative setup path, so no
+pipeline stage was added for it. It holds 48,174 registers, every one reached by the
+clock, and 46 macros (26 fakeregfile_64x64, 18 fakeram7_256x32, one fakeram7_2048x39 and
+one fakeram_256x128). Its setup TNS is zero, its hold WNS at the slow corner is 33.8 ps,
+and its setup WNS at the fast corner is 1,111.9 ps. The gadget check passed with 281
+dhk_hpc2_and, one dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12
+dhk_share_gate instances in both views, and all nine share gates of the three unmask
+points in the netlist.
+
+Worst setup slack of each unit inside dhk_top at the slow corner:
+
+===============  ===========  =========  ==========================================================
+Unit             Slack (ps)   Endpoints  Worst path
+===============  ===========  =========  ==========================================================
+u_rng            359.2        5,260      Trivium state into the keystream buffer
+u_dma            617.8        1,988      fill pointer of dhk_host into the read burst address
+u_poly           728.2        6,071      unmask enable into the unmasked coefficient
+u_cbd            751.2        2,731      B2A output into the weighted sum
+port             805.9        1,038      write order of dhk_dma to o_axi_wdata
+u_host           856.0        1,361      fill pointer into the fetch count
+u_keyslot        879.2        6,502      refresh step into the dhk_ref_arith output
+u_pams           1,029.4      3,684      share delay into the switching product
+u_decode         1,127.4      3,196      share delay into the switching product
+u_xof            1,233.5      3,336      sample candidate into the buffer write address
+u_seq            1,271.1      487        step state into the XOF command
+u_mkeccak        1,668.5      12,278     block counter into the round constant
+===============  ===========  =========  ==========================================================
+
+Every other endpoint (the clock-gate enables, the synchronizer and the glue modules of
+dhk_top) has more than 1,400 ps of slack.
+
+Two output ports and the scan-enable pins of the ten clock gates are unconstrained.
+o_axi_bready and o_axi_rready follow i_rst_n, whose paths the synthesis timing cuts, and
+the scan enables are tied off.
+
+The worst hold slack at the fast corner of dhk_top (1.6 ps) and of dhk_xof (1.5 ps) is on
+the address pins of the fakeregfile macros in the XOF output buffer, which need 50 ps of
+hold. The negative hold slack of dhk_poly_engine is on the read address of its bank RAMs,
+which comes straight from an input port in that build. In dhk_poly the address comes from
+a register of the controller and holds with 4.2 ps. Hold is repaired in layout.
 
 The synthesis of dhk_poly ran before the report script was complete, so its two figures
 were read with the same worst_slack queries on the same netlist and SDC through the
-flow's run target, not by make synth itself.
+flow's run target, not by make synth itself. The synthesis of dhk_top ran make synth on
+sources without syn/synth_report.py, and its figures come from syn/timing.tcl and
+syn/synth_report.py run afterwards on its netlist, as make synth now runs them.
 
 Netlist check (make netlist-check DESIGN=<top>):
 
@@ -199,7 +297,8 @@ Not run
 
 * A finished layout of any block. Layout of the whole dhk_poly, and of every block
   other than dhk_poly_engine, was not started.
-* make synth of every block not in the synthesis table above. The netlist check of
-  dhk_cbd and dhk_mkeccak ran on a Yosys synthesis only.
+* make synth of every block not in the synthesis table above (dhk_dma, dhk_mkeccak,
+  dhk_rng and dhk_seq on their own). They were synthesized and timed only as parts of
+  dhk_top. The netlist check of dhk_cbd and dhk_mkeccak ran on a Yosys synthesis only.
 * The netlist check of dhk_pams, dhk_decode and dhk_top, which did not exist yet.
 * The gate-level simulation of the synthesized netlist from X in Icarus.

@@ -191,6 +191,8 @@ def parse_timing(text):
     paths = []
     units = []
     endpoints = None
+    registers = None
+    unconstrained = []
     for line in text.splitlines():
         fields = line.split()
         try:
@@ -198,10 +200,15 @@ def parse_timing(text):
                 corners[fields[1]] = (float(fields[3]), float(fields[5]), float(fields[7]))
             elif fields[0] == "path" and len(fields) == 7:
                 paths.append((fields[1], float(fields[2]), fields[3], fields[4], fields[5], fields[6]))
-            elif fields[0] == "unit" and len(fields) == 6:
-                units.append((fields[1], fields[2], float(fields[3]), int(fields[4]), int(fields[5])))
+            elif fields[0] == "unit" and len(fields) == 8:
+                units.append((fields[1], fields[2], float(fields[3]), int(fields[4]), int(fields[5]),
+                              fields[6], fields[7]))
             elif fields[0] == "endpoints" and len(fields) == 3:
                 endpoints = int(fields[2])
+            elif fields[0] == "registers" and len(fields) == 3:
+                registers = (int(fields[1]), int(fields[2]))
+            elif fields[0] == "unconstrained" and len(fields) == 2:
+                unconstrained.append(fields[1])
             else:
                 raise ValueError
         except (IndexError, ValueError):
@@ -209,11 +216,11 @@ def parse_timing(text):
     for corner in ("WC", "BC"):
         if corner not in corners:
             raise ReportError(f"dhk_synth_timing.rpt has no summary for corner {corner}")
-    if not paths or not units or endpoints is None:
-        raise ReportError("dhk_synth_timing.rpt has no path, unit or endpoint section")
+    if not paths or not units or endpoints is None or registers is None:
+        raise ReportError("dhk_synth_timing.rpt has no path, unit, endpoint or register section")
     if sum(unit[3] for unit in units) != endpoints:
         raise ReportError("dhk_synth_timing.rpt: unit endpoints do not add up to the total")
-    return corners, paths, units
+    return corners, paths, units, registers, unconstrained
 
 
 def main():
@@ -226,14 +233,19 @@ def main():
 
     try:
         cells, area, types = parse_stat(read(reports / "synth_stat.txt"), design)
+        problems = re.findall(r"^Found and reported (\d+) problems\.$", read(reports / "synth_check.txt"), re.M)
+        if len(problems) != 1:
+            raise ReportError("synth_check.txt has no problem count")
         netlist = parse_netlist(read(results / "1_2_yosys.v"))
         rtl, kept = parse_rtlil(read(results / "1_1_yosys_canonicalize.rtlil"))
-        corners, paths, units = parse_timing(read(reports / "dhk_synth_timing.rpt"))
+        corners, paths, units, registers, unconstrained = parse_timing(read(reports / "dhk_synth_timing.rpt"))
         rows, failures = check_gadgets(rtl, kept, netlist, design)
     except ReportError as error:
         print(f"SYNTH REPORT FAIL: {error}")
         return 1
 
+    if int(problems[0]) > 0:
+        failures.append(f"the Yosys check of the netlist found {problems[0]} problems")
     placed = instance_counts(netlist, design)
     leaf_cells = sum(count for name, count in placed.items() if name not in netlist)
     macros = sum(count for name, count in placed.items() if MACRO.match(name))
@@ -255,9 +267,19 @@ def main():
     for corner, slack, start_unit, end_unit, start, end in paths:
         print(f"  {slack:9.1f}  {start_unit} -> {end_unit}  {start} -> {end}")
 
+    units.sort(key=lambda row: row[2])
     print("setup by endpoint unit at WC (worst slack ps, endpoints, failing)")
-    for corner, unit, worst, count, failing in sorted(units, key=lambda row: row[2]):
+    for corner, unit, worst, count, failing, start, end in units:
         print(f"  {unit:24s} {worst:9.1f} {count:8d} {failing:8d}")
+
+    print("worst setup path of the ten worst units at WC (slack ps, startpoint -> endpoint)")
+    for corner, unit, worst, count, failing, start, end in units[:10]:
+        print(f"  {unit:18s} {worst:9.1f}  {start} -> {end}")
+
+    print(f"registers, clocked  {registers[0]}, {registers[1]}")
+    print(f"unconstrained endpoints  {' '.join(unconstrained) if unconstrained else 'none'}")
+    if registers[0] != registers[1]:
+        failures.append(f"{registers[0] - registers[1]} registers have no clock")
 
     print("gadget instances (RTL elaboration, netlist)")
     for name, rtl_count, net_count in rows:

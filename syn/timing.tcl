@@ -30,7 +30,8 @@ foreach corner $::env(CORNERS) {
 }
 
 # SETUP BY UNIT
-# Every endpoint once, at its worst path, sorted by slack.
+# Every endpoint once, at its worst path, sorted by slack, so the first path seen in a unit
+# is its worst.
 set corner $::env(CORNER)
 set ends [find_timing_paths -corner $corner -path_delay max -sort_by_slack \
   -group_path_count 10000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
@@ -47,17 +48,29 @@ foreach end $ends {
   }
   incr rank
   if {![dict exists $units $unit]} {
-    dict set units $unit [list $slack 0 0]
+    dict set units $unit [list $slack 0 0 [get_full_name $start_pin] [get_full_name $end_pin]]
   }
-  lassign [dict get $units $unit] worst endpoints failing
-  dict set units $unit [list [expr {min($worst, $slack)}] [incr endpoints] \
-    [expr {$failing + ($slack < 0)}]]
+  lassign [dict get $units $unit] worst endpoints failing start finish
+  dict set units $unit [list $worst [incr endpoints] [expr {$failing + ($slack < 0)}] $start $finish]
 }
 dict for {unit figures} $units {
-  lassign $figures worst endpoints failing
-  puts $handle [format "unit %s %s %.1f %d %d" $corner $unit $worst $endpoints $failing]
+  lassign $figures worst endpoints failing start finish
+  puts $handle [format "unit %s %s %.1f %d %d %s %s" $corner $unit $worst $endpoints $failing \
+    $start $finish]
 }
 puts $handle "endpoints $corner $rank"
+
+# CLOCKING
+# A register that no clock reaches would be missing from every figure above.
+puts $handle [format "registers %d %d" [llength [all_registers]] \
+  [llength [all_registers -clock [all_clocks]]]]
+sta::redirect_string_begin
+check_setup -verbose -unconstrained_endpoints
+foreach line [split [sta::redirect_string_end] "\n"] {
+  if {[regexp {^\s+(\S+)$} $line -> pin]} {
+    puts $handle "unconstrained $pin"
+  }
+}
 close $handle
 
 # WORST PATHS IN FULL
