@@ -12,6 +12,7 @@
 #include "dhk_model.h"
 #include "top_bench.h"
 #include "top_boundary.h"
+#include "top_internal.h"
 #include "top_keys.h"
 #include "top_probe.h"
 #include "top_software.h"
@@ -78,17 +79,6 @@ inline bool under_scope(const std::string& scope, const std::string& parent) {
          scope[parent.size()] == '.';
 }
 
-// Index of a generate block in a scope name, written either as name[i] or name__BRA__i__KET__.
-inline int generate_index(const std::string& scope, const std::string& block) {
-  for (const char* open : {"[", "__BRA__"}) {
-    std::string key = block + open;
-    size_t at = scope.find(key);
-    if (at == std::string::npos) continue;
-    return std::atoi(scope.c_str() + at + key.size());
-  }
-  return -1;
-}
-
 inline uint64_t element(const SignalRef& ref, size_t index, size_t element_bytes) {
   uint64_t out = 0;
   for (size_t b = 0; b < element_bytes && b < 8; ++b) out |= uint64_t(ref.data[index * element_bytes + b]) << (8 * b);
@@ -97,9 +87,9 @@ inline uint64_t element(const SignalRef& ref, size_t index, size_t element_bytes
 
 // POLYNOMIAL BANKS
 // Slot s of engine i is one 64 x 64 RAM, coefficient 4w + j in bits 16j to 16j + 11 of word w.
-class PolyBanks {
+class BankReader {
  public:
-  PolyBanks(const Signals& signals, const std::string& poly_scope) {
+  BankReader(const Signals& signals, const std::string& poly_scope) {
     for (const auto& ref : signals.all()) {
       if (ref.name != "mem" || !under_scope(ref.scope, poly_scope)) continue;
       int engine = generate_index(ref.scope, "g_engine");
@@ -282,7 +272,7 @@ class KemProbes {
     key_mem = signals.find(keyslot_scope, "o_key_mem");
     bits_loaded = signals.find(rng_scope, "bits_loaded");
     bits_generated = signals.find(rng_scope, "bits_generated");
-    banks.reset(new PolyBanks(signals, poly_scope));
+    banks.reset(new BankReader(signals, poly_scope));
   }
 
   std::string poly_scope, mkeccak_scope, keyslot_scope, rng_scope;
@@ -292,7 +282,7 @@ class KemProbes {
   SignalRef poly_cmd_valid, poly_cmd, mk_cmd_valid, mk_cmd, mk_done, seed, key_low, key_high, rho_valid, rho;
   SignalRef word_sh_valid, word_sh, key_in_valid, key_in, key_mem_valid, key_mem;
   SignalRef bits_loaded, bits_generated;
-  std::unique_ptr<PolyBanks> banks;
+  std::unique_ptr<BankReader> banks;
 
   // Per job
   std::vector<std::array<Bytes, SHARES>> g_seeds;  // i_seed of dhk_mkeccak at each MK_G, per share
