@@ -54,7 +54,13 @@ as a known issue runs in the suite but does not pass yet.
        empty.
      - ``top_import_errors``, a known issue: hash mismatch leaves the slot empty, but
        an IMPORT ended by DMA_READ or ES_FAILURE leaves its slot valid. Unit
-       test ``keyslot`` covers the unit's own rules.
+       test ``keyslot`` covers the unit's own rules. ``top_faults`` cases
+       ``import768-*``, ``keygen768-*``, ``import512-*`` and ``keygen512-*``
+       read every keyslot word before and after each error, abort, soft reset
+       and ``i_rst_n``. Known issues there: ``import768-es_error-load``,
+       ``import768-abort-compute_late``, ``import768-soft_reset-compute_late``
+       and ``import512-abort-compute_late`` leave the target valid with the
+       new key.
    * - R4
      - A descriptor fetch error left queued jobs without records and secrets
        in the banks. Soft reset after a record write error retried the
@@ -67,7 +73,10 @@ as a known issue runs in the suite but does not pass yet.
        the records written.
      - Unit test ``host``, proof ``host_queue`` (reservation before fetch, records in
        order, FATAL) and ``top_host`` (full ring, eight queued jobs, abort),
-       the last a known issue.
+       the last a known issue. ``top_faults`` cases ``*-axi_read_*-fetch`` and
+       ``*-axi_write_slverr-completion`` for every operation (FATAL, no
+       record, COMP_COUNT held, abort ignored, soft reset back to a working
+       DECAPS).
    * - R5
      - ``i_rst_n`` during a half-accepted K burst: the fabric took the next
        write's first beat as the old burst's second, and the banks kept the
@@ -78,7 +87,11 @@ as a known issue runs in the suite but does not pass yet.
        job.
      - Unit tests ``host`` and ``dma`` (reset in mid-traffic, access in the first
        cycle after). ``top_host`` resets in mid-job with the memory model reset
-       alongside and is a known issue.
+       alongside and is a known issue. ``top_faults`` cases
+       ``decaps768-rst_n-k_burst``, ``encaps768-rst_n-k_burst`` and
+       ``decaps512-rst_n-k_burst`` (no part of K in memory, every keyslot word
+       zero after the sweep). ``top_reset`` cases ``rst_n-*`` (a read or a
+       write in the first cycle after reset, nothing offered during the sweep).
    * - R6
      - A 16-byte-aligned key address at 0x...FF0 put K across a 4 KB boundary,
        so K took two bursts and an error or abort between them left half of K
@@ -96,7 +109,11 @@ as a known issue runs in the suite but does not pass yet.
        with KEYBUS_TIMEOUT and clears K. Valid falls without a transfer only
        on timeout, abort, soft reset, FATAL or reset.
      - Unit test ``keyslot`` and ``top_keybus`` (sink holding ready low, timeout,
-       abort during the offer, next job runs).
+       abort during the offer, next job runs). ``top_faults`` cases
+       ``encaps768_keybus-keybus_timeout-output``,
+       ``decaps768_keybus-keybus_timeout-output`` and
+       ``encaps512_keybus-keybus_timeout-output`` (no K in memory, keyslots
+       unchanged, next DECAPS right).
    * - R8
      - Trivium advanced 768 bits in every drawing cycle, so a decapsulation
        generated at least 4.37 million bits while its consumers used 2.6
