@@ -171,9 +171,9 @@ struct SlotImage {
   uint32_t z_word(int w) const { return z[0][size_t(w)] ^ z[1][size_t(w)] ^ z[2][size_t(w)]; }
 };
 
-class KeyslotStores {
+class KeyslotImage {
  public:
-  explicit KeyslotStores(const Signals& signals) {
+  explicit KeyslotImage(const Signals& signals) {
     std::vector<std::string> scopes =
         signals.scopes_with({"i_cmd_valid", "i_abort_zeroize", "o_zeroize_busy", "o_sweep_done"});
     if (scopes.size() != 1) return;

@@ -134,7 +134,7 @@ class FaultTest {
   Jobs jobs;
   PortLog ports;
   Signals signals;
-  KeyslotStores stores;
+  KeyslotImage stores;
   std::array<ModelKey, 4> home;
   std::map<int, ModelKey> fresh;
   const uint32_t home_policy[4] = {DHK_POLICY_MEMORY, DHK_POLICY_MEMORY, DHK_POLICY_KEYBUS, DHK_POLICY_MEMORY};

@@ -49,7 +49,7 @@ class ResetTest {
   Jobs jobs;
   PortLog ports;
   Signals signals;
-  KeyslotStores stores;
+  KeyslotImage stores;
   std::array<ModelKey, 4> keys;
   ModelKey peer;
 
