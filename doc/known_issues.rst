@@ -14,11 +14,8 @@ Failing tests and proofs
   u-hat, r-hat and the per-coefficient lane results are not visible at a named
   boundary (they stay inside the polynomial banks and ``dhk_pams``). K, the
   latency and the fresh-bit figures in that test pass.
-* ``top_import_errors`` stops at the ``dhk_keyslot_public`` assertion
-  ``a_coef_canonical`` when a dk carries an ek coefficient at or above q,
-  because the coefficient reaches the public store before EK_MODULUS ends the
-  job. With the stop lifted, an IMPORT ended by DMA_READ or ES_FAILURE leaves
-  its target slot valid, which breaks the rule of review row R3.
+* ``top_import_errors``: an IMPORT ended by DMA_READ or ES_FAILURE leaves its
+  target slot valid, which breaks the rule of review row R3.
 * ``top_host`` stops at the ``dhk_poly`` assertion ``a_stream_on_time`` in its
   abort section. The abort bookkeeping bugs it first found in ``dhk_host``
   (a job accepted after an abort, and the retire distance not wrapping) are

@@ -79,11 +79,16 @@ Format             Dir     Item
 FMT_WORD           both    64-bit word, on o_word or from i_word
 FMT_RAW            out     width-bit field, zero-extended (c fields for the comparison lane)
 FMT_DECOMPRESS     out     Decompress_width of the field, ``(q y + 2^(width-1)) >> width``
-FMT_DECODE_CHECK   out     12-bit field unchanged, EK_MODULUS if any field is q or above
+FMT_DECODE_CHECK   out     12-bit field, EK_MODULUS if any field is q or above (sent as 0)
 FMT_DECODE_REDUCE  out     12-bit field reduced mod q (fields 3329 to 4095 lose q)
 FMT_COMPRESS       in      Compress_width of a coefficient below q, then width bits
 FMT_ENCODE         in      12 bits of a coefficient below q
 =================  ======  ==================================================================
+
+A field at or above q under FMT_DECODE_CHECK is flagged and sent on as zero. Its
+consumers (the public store of dhk_keyslot and the share registers behind it) assume
+values below q, and the job ends with EK_MODULUS anyway, so the value itself is of no
+use.
 
 Compress_d(x) is computed as ``(((x << d) + 1664) * 161271) >> 29``, masked to d bits.
 The constant is ceil(2^29 / q), and it gives the exact quotient for every x below q and
@@ -180,7 +185,8 @@ the memory contents. The test checks:
 * every LOAD part at each parameter set, with buffers across a 4 KB boundary, and the
   burst list against the split rule,
 * Decompress and raw fields of u and v at every width, the word stream, ByteDecode_12
-  with the modulus check and the reduction of every value from 3329 to 4095,
+  with the modulus check (fields at or above q come out as zero) and the reduction of
+  every value from 3329 to 4095,
 * Compress and ByteEncode through PACK and WRITE, and K as one burst,
 * eight reads in flight and never more, against a memory that would take sixteen,
 * SLVERR and DECERR on job reads, job writes, fetches and record writes,

@@ -43,7 +43,7 @@ package dhk_dma_pkg;
     FMT_WORD          = 3'd0,  // raw 64-bit words
     FMT_RAW           = 3'd1,  // width-bit fields, zero-extended
     FMT_DECOMPRESS    = 3'd2,  // Decompress_width of width-bit fields
-    FMT_DECODE_CHECK  = 3'd3,  // ByteDecode_12, values at or above Q flagged and kept
+    FMT_DECODE_CHECK  = 3'd3,  // ByteDecode_12, values at or above Q flagged and sent as zero
     FMT_DECODE_REDUCE = 3'd4,  // ByteDecode_12, values reduced mod Q
     FMT_COMPRESS      = 3'd5,  // Compress_width then ByteEncode_width
     FMT_ENCODE        = 3'd6   // ByteEncode_12

@@ -139,10 +139,13 @@ module dhk_dma_unpack
   assign field_large = field_coef >= COEF_W'(Q);
   assign decompress_sum = 23'(Q) * 23'(field_r[10:0]) + (23'd1 << (width_r - 1'b1));
 
+  // A checked value at or above q goes on as zero, so the store and every share register
+  // downstream only ever see canonical values. The flag alone carries the failure.
   always_comb begin
     unique case (format_r)
       FMT_DECOMPRESS: coef_value = COEF_W'(decompress_sum >> width_r);
       FMT_DECODE_REDUCE: coef_value = field_large ? field_coef - COEF_W'(Q) : field_coef;
+      FMT_DECODE_CHECK: coef_value = field_large ? '0 : field_coef;
       default: coef_value = field_coef;
     endcase
   end
@@ -207,7 +210,8 @@ module dhk_dma_unpack
 
   a_coef_below_q :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_coef_valid && format_r inside {FMT_DECOMPRESS, FMT_DECODE_REDUCE} |-> o_coef < COEF_W'(Q));
+      o_coef_valid && format_r inside {FMT_DECOMPRESS, FMT_DECODE_REDUCE, FMT_DECODE_CHECK}
+      |-> o_coef < COEF_W'(Q));
 `endif
 
 endmodule

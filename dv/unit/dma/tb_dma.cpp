@@ -414,9 +414,13 @@ void test_decode12(Bench& b) {
       bool poly_bad = i == bad_poly;
       any_bad |= poly_bad;
       TB_CHECK(status == (poly_bad ? ST_EK_MODULUS : ST_OK), "ek poly %d status %d", i, status);
+      // Values below q pass unchanged and a value at or above q comes out as zero
       bool same = b.coefs_out.size() == 256;
-      for (int n = 0; same && n < 256; ++n) same = b.coefs_out[n] == t[size_t(i)][size_t(n)];
-      TB_CHECK(same, "ek poly %d values changed by the check", i);
+      for (int n = 0; same && n < 256; ++n) {
+        uint16_t value = t[size_t(i)][size_t(n)];
+        same = b.coefs_out[n] == (value >= dhk::Q ? 0 : value);
+      }
+      TB_CHECK(same, "ek poly %d: checked values not passed on as the rule gives", i);
     }
     TB_CHECK(any_bad == !model_ok, "modulus outcome differs from the model");
     std::vector<uint8_t> rho_back = b.buffer_words(p.k * 24, 2);
