@@ -59,7 +59,7 @@ port is a 128-bit manager with a 32-bit address and a 4-bit ID.
    * - ``i_es_error``
      - in
      - 1
-     - entropy source failure, level
+     - entropy source failure, sampled with ``i_es_valid``
    * - ``o_kb_valid``
      - out
      - 1
@@ -188,11 +188,16 @@ Rules for the manager:
 Entropy source
 ~~~~~~~~~~~~~~
 
-A word transfers in a cycle with ``i_es_valid`` and ``o_es_ready`` high.
-``o_es_ready`` is raised only while a job is in its load phase and needs
-entropy. ``i_es_error`` is sampled in every cycle where ``o_es_ready`` is
-high. If it is high in such a cycle, no word is taken in that cycle, the job
-ends with ES_FAILURE, and ``o_es_ready`` falls. Outside those cycles
+The entropy port is synchronous to ``i_clk``, and ``i_es_error`` is sampled
+in the same cycle as ``i_es_valid``. A source whose error flag comes from
+another clock domain must synchronize it before the port.
+
+A word transfers in a cycle with ``i_es_valid`` and ``o_es_ready`` high and
+``i_es_error`` low. ``o_es_ready`` is raised only while a job is in its load
+phase and needs entropy. ``i_es_error`` counts in every cycle where
+``o_es_ready`` is high, whether or not a word is offered. If it is high in
+such a cycle, no word is taken in that cycle, ``o_es_ready`` is low from the
+next cycle on and the job ends with ES_FAILURE. Outside those cycles
 ``i_es_error`` has no effect.
 
 Every entropy word a job uses is taken in its load phase, so a slow source

@@ -71,9 +71,11 @@ Design weaknesses
   ``dhk_rng`` clock is held open in allocation cycles, the ``dhk_keyslot``
   clock is held one cycle longer after word reads and opened on every K beat.
   The enable counts of ``dhk_seq`` therefore understate those two units.
-* ``i_es_error`` passes a two-flop synchronizer, so an error is seen two
-  cycles late and a word can still be taken in those cycles, where the
-  interface specification says no word is taken in the cycle of an error.
+* ``dhk_top`` still passes ``i_es_error`` through a two-flop synchronizer, so
+  an error reaches ``dhk_rng`` two cycles late and a word can still be taken
+  in those cycles. The interface specification makes the port synchronous
+  with no word taken in the cycle of an error, and ``dhk_rng`` follows it
+  (unit test ``rng``). The synchronizer has to go for the engine to follow it.
 * A stop on error waits for the next step with no open stream pair, which
   during decryption can be up to the end of J, about 2,500 cycles.
 * Software must change DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE only with

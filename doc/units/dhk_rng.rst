@@ -47,9 +47,9 @@ i_cmd              in     rng_cmd_t               Command
 o_busy             out    logic                   A command is running
 o_done             out    logic                   One-cycle pulse at the end of a command
 i_es_valid         in     logic                   Entropy word offered
-o_es_ready         out    logic                   Entropy word taken when valid is also high
+o_es_ready         out    logic                   Word taken with valid high and error low
 i_es_data          in     logic [31:0]            Entropy word
-i_es_error         in     logic                   Entropy source error, read with the word
+i_es_error         in     logic                   Entropy source error, same cycle as valid
 o_es_failure       out    logic                   Set by an error while drawing
 o_rng_underflow    out    logic                   Set when the residue buffer ran dry
 i_alloc            in     rand_alloc_t            Allocation of this cycle
@@ -92,10 +92,14 @@ RNG_CLEAR   Zeroes the seed shares, the consumer registers, the residue lanes an
 ==========  ==============================================================================
 
 The discarded words keep the entropy bus and its fan-out from carrying the last word of one
-share and the first word of the next in consecutive transfers. If i_es_error is high with
-an offered word, the command ends at once with o_done and o_es_failure, and a secret draw
-clears all three seed shares. The seed stays on o_seed until the next RNG_SECRET or
-RNG_CLEAR.
+share and the first word of the next in consecutive transfers. The seed stays on o_seed
+until the next RNG_SECRET or RNG_CLEAR.
+
+The entropy port is synchronous to i_clk and has no synchronizer. i_es_error is read in
+every cycle with o_es_ready high, with or without a word on offer. In such a cycle no word
+is taken, and in the next cycle o_done and o_es_failure are high and o_es_ready is low. A
+secret draw clears all three seed shares at the error. The assertion a_es_error_ends_draw
+checks the next cycle.
 
 Residue sampler
 ---------------
@@ -225,7 +229,9 @@ rng               Every consumer register, residue lane and o_res_cbd against dh
                   and a lane never run dry (lowest level 63 of 82); 100,000 CBD draws
                   every second cycle alongside the Keccak never run dry (lowest level
                   after a pop 78 of 108); seed words land in share-group order; an
-                  entropy error gives o_es_failure and clears the seed; RNG_CLEAR; a reset
+                  entropy error gives o_es_failure and clears the seed, and an error
+                  shown with or without a word, in a reseed or a secret draw, ends the
+                  command in the next cycle with o_es_ready low; RNG_CLEAR; a reset
                   in the middle of a reseed takes no word, and a reseed issued in the
                   first cycle after it gives the right keystream; the assertions fire on
                   a CBD draw beside dhk_pams, on CBD draws in consecutive cycles and on a

@@ -61,6 +61,7 @@ module dhk_rng
 
   logic cmd_accept;
   logic es_take;
+  logic es_error;
   logic reseed_last;
   logic load;
   logic idle;
@@ -71,8 +72,10 @@ module dhk_rng
   assign cmd_accept = i_cmd_valid && idle;
   // Ready is gated with the reset so that no word is taken before the state is known.
   assign o_es_ready = i_rst_n && ((state_r == ST_RESEED) || (state_r == ST_SECRET));
-  assign es_take = o_es_ready && i_es_valid;
-  assign reseed_last = (state_r == ST_RESEED) && es_take && !i_es_error &&
+  // The port is synchronous, and an error cycle takes no word whatever i_es_valid shows
+  assign es_error = o_es_ready && i_es_error;
+  assign es_take = o_es_ready && i_es_valid && !i_es_error;
+  assign reseed_last = (state_r == ST_RESEED) && es_take &&
       (word_r == WORD_COUNT_W'(RESEED_WORDS - 1));
   assign load = reseed_last;
 
@@ -103,13 +106,13 @@ module dhk_rng
       end
 
       ST_RESEED, ST_SECRET: begin
-        if (es_take) begin
+        if (es_error) begin
+          state_nxt = ST_IDLE;
+          es_failure_nxt = 1'b1;
+          done_nxt = 1'b1;
+        end else if (es_take) begin
           word_nxt = word_r + 1'b1;
-          if (i_es_error) begin
-            state_nxt = ST_IDLE;
-            es_failure_nxt = 1'b1;
-            done_nxt = 1'b1;
-          end else if (reseed_last) begin
+          if (reseed_last) begin
             state_nxt = ST_WARMUP;
           end else if (state_r == ST_SECRET && word_r == WORD_COUNT_W'(SECRET_WORDS - 1)) begin
             state_nxt = ST_IDLE;
@@ -210,7 +213,7 @@ module dhk_rng
         seed_r[s] <= '0;
       end else if (cmd_accept && i_cmd.op != RNG_RESEED) begin
         seed_r[s] <= '0;
-      end else if (state_r == ST_SECRET && es_take && i_es_error) begin
+      end else if (state_r == ST_SECRET && es_error) begin
         seed_r[s] <= '0;
       end else if (state_r == ST_SECRET && es_take && seed_keep && seed_share == 2'(s)) begin
         seed_r[s][ES_W*seed_word[2:0]+:ES_W] <= i_es_data;
@@ -724,6 +727,9 @@ module dhk_rng
   a_es_ready_only_drawing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_es_ready |-> state_r == ST_RESEED || state_r == ST_SECRET);
+  a_es_error_ends_draw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      es_error |=> !o_es_ready && o_es_failure && o_done);
 
   for (genvar l = 0; l < RESIDUE_LANES; l++) begin : g_res_check
     a_res_below_q :

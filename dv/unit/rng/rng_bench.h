@@ -244,7 +244,7 @@ struct Bench {
       top.i_es_data = offer ? words[next] : static_cast<uint32_t>(rng());
       top.i_es_error = offer && static_cast<int>(next) == error_at;
       top.eval();
-      bool take = offer && top.o_es_ready;
+      bool take = offer && top.o_es_ready && !top.i_es_error;
       step();
       if (take) ++next;
       if (top.o_done) break;

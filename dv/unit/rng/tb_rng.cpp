@@ -139,6 +139,44 @@ int main(int argc, char** argv) {
     TB_CHECK(!b.top.o_es_failure, "es_failure not cleared by the next command");
   }
 
+  // ENTROPY ERROR IN ITS OWN CYCLE
+  // i_es_error counts in the cycle it is shown with o_es_ready high, with or without a word
+  // on offer. The word of that cycle goes nowhere, and o_es_ready is low from the next cycle.
+  for (int with_word = 0; with_word < 2; ++with_word) {
+    for (int op : {1, 2}) {
+      b.command(op);
+      int words_before = 3 + int(b.rng() % 5);
+      for (int i = 0; i < words_before; ++i) {
+        b.top.i_es_valid = 1;
+        b.top.i_es_data = static_cast<uint32_t>(b.rng());
+        b.step();
+      }
+      b.top.i_es_valid = with_word;
+      b.top.i_es_data = 0xDEADBEEF;
+      b.top.i_es_error = 1;
+      b.top.eval();
+      TB_CHECK(b.top.o_es_ready, "o_es_ready low before the error cycle");
+      b.step();
+      b.top.i_es_valid = 1;
+      b.top.i_es_error = 0;
+      b.top.eval();
+      TB_CHECK(b.top.o_es_failure && b.top.o_done, "error %s a word (op %d) not reported in the next cycle",
+               with_word ? "with" : "without", op);
+      TB_CHECK(!b.top.o_es_ready, "o_es_ready still high after the error cycle (op %d)", op);
+      bool cleared = true;
+      for (int i = 0; i < 24; ++i) cleared = cleared && b.top.o_seed[i] == 0;
+      TB_CHECK(cleared, "seed shares kept after an error (op %d)", op);
+      for (int i = 0; i < 4; ++i) {
+        b.step();
+        TB_CHECK(!b.top.o_es_ready, "o_es_ready high after an error (op %d)", op);
+      }
+      b.top.i_es_valid = 0;
+      b.step();
+    }
+  }
+  b.reseed(tb_checks);
+  TB_CHECK(!b.top.o_es_failure, "es_failure not cleared by the next command");
+
   // CLEAR
   {
     Alloc a;
