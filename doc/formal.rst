@@ -152,8 +152,8 @@ matching Verilator test.
 * dhk_host: ``i_desc_valid`` only for an outstanding fetch, ``i_comp_done`` only for an
   outstanding record, ``i_job_done`` only for a running job (a control done ends it too),
   ``i_ctrl_done`` only while ``o_ctrl_valid``. Software writes COMP_HEAD only forward and
-  not past COMP_COUNT, and writes DESC_BASE, DESC_SIZE, COMP_BASE or COMP_SIZE only with
-  both rings drained (DESC_TAIL equal to DESC_HEAD and COMP_HEAD equal to COMP_COUNT).
+  not past COMP_COUNT. Writes to DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE are free,
+  because the unit ignores them while the rings are in use.
 * dhk_dma: memory answers in order with RLAST on the last beat, a read beat or write
   response never in the cycle of its own address or last data beat. Only LOAD, WRITE,
   STORE_K and ABORT are issued, one at a time from the cycle after ``o_done``, ABORT at

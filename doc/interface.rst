@@ -316,12 +316,14 @@ All registers are 32 bits wide. Bits not listed read zero and ignore writes.
      - DESC_BASE
      - RW
      - 0
-     - descriptor ring base address, bits [4:0] read zero
+     - descriptor ring base address, bits [4:0] read zero, fixed while the
+       rings are in use
    * - 0x018
      - DESC_SIZE
      - RW
      - 0
-     - log2 of the descriptor ring entries, bits [3:0]
+     - log2 of the descriptor ring entries, bits [3:0], fixed while the rings
+       are in use
    * - 0x01C
      - DESC_TAIL
      - RW
@@ -336,12 +338,14 @@ All registers are 32 bits wide. Bits not listed read zero and ignore writes.
      - COMP_BASE
      - RW
      - 0
-     - completion ring base address, bits [3:0] read zero
+     - completion ring base address, bits [3:0] read zero, fixed while the
+       rings are in use
    * - 0x028
      - COMP_SIZE
      - RW
      - 0
-     - log2 of the completion ring entries, bits [3:0]
+     - log2 of the completion ring entries, bits [3:0], fixed while the rings
+       are in use
    * - 0x02C
      - COMP_HEAD
      - RW
@@ -460,8 +464,19 @@ bit ends up set.
 Ring and configuration registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE ignore writes while
-  STATUS.BUSY is set. They accept writes during the sweep.
+* DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE ignore writes while the
+  rings are in use. The rings are in use while any of these holds:
+
+  * STATUS.BUSY is set (a descriptor taken and its record not yet written,
+    or an abort or soft reset being carried out),
+  * DESC_TAIL differs from DESC_HEAD (a descriptor posted and not yet
+    fetched),
+  * COMP_HEAD differs from COMP_COUNT (a record written and not yet
+    consumed).
+
+  At any other time, the sweep and FATAL included, they accept writes.
+  Because a posted descriptor counts, no geometry write can take effect in
+  the cycle a descriptor is taken.
 * DESC_SIZE and COMP_SIZE hold 0 to 8. A write of a larger value is ignored.
 * DESC_TAIL and COMP_HEAD ignore writes while a soft reset is being carried
   out. They accept writes at any other time, FATAL and the sweep included.

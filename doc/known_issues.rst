@@ -78,9 +78,6 @@ Design weaknesses
   (unit test ``rng``). The synchronizer has to go for the engine to follow it.
 * A stop on error waits for the next step with no open stream pair, which
   during decryption can be up to the end of J, about 2,500 cycles.
-* Software must change DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE only with
-  both rings drained. The formal proof of ``dhk_host`` assumes this, and the
-  interface specification does not yet state it.
 * The XOF_LIMIT path is reached only by a test build with a lowered acceptance
   bound (parameter ``ACCEPT_BOUND``), and RNG_UNDERFLOW only by a test build
   that rejects every chunk (define ``DHK_RNG_TEST_REJECT``). Both hooks default

@@ -23,6 +23,13 @@ counts fetches in flight, queued jobs, the running job and jobs whose record is 
 written. A fetch is requested only when a slot and a completion entry are both free.
 The completion entry test is ``COMP_COUNT - COMP_HEAD + claimed < 2^COMP_SIZE``.
 
+The ring geometry (DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE) takes writes only
+while the rings are drained. A write is ignored while STATUS.BUSY is set, while DESC_TAIL
+differs from DESC_HEAD, or while COMP_HEAD differs from COMP_COUNT. A fetch needs a
+posted descriptor, so no geometry write lands in the cycle a slot is claimed, and the
+geometry stays fixed from the doorbell until the last record has been consumed. The
+assertions a_geometry_fixed_in_use and a_geometry_fixed_on_take check both rules.
+
 The AXI4-Lite channels sit in dhk_host_axil. Register writes hold the address and data
 in their own buffers, so they may come in either order or together. A write takes effect
 in the cycle its second half is accepted and is answered in the next cycle, and no new
@@ -152,6 +159,9 @@ rules of the interface specification, coded in the test. It covers:
 * a wrapping ring of valid, malformed and refused descriptors with random fetch and
   record latencies,
 * a full queue, the completion reservation, the W1C interrupt and the key-bus lock,
+* geometry writes refused with a descriptor posted and not fetched, with a job running,
+  with a record owed and with a record not yet consumed, and taken once both rings are
+  drained, with every fetch and record at the old addresses meanwhile,
 * abort and soft reset with eight jobs taken, FATAL on a descriptor read error and on
   a record write error, a doorbell during the sweep,
 * i_rst_n in mid-traffic followed by an access in the first cycle after reset,

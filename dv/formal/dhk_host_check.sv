@@ -309,17 +309,10 @@ module dhk_host_check
   // ======================================================================
   // ENVIRONMENT ASSUMPTIONS
   // ======================================================================
-  // Software consumes only records already written and never moves COMP_HEAD back. It
-  // changes the ring geometry only with both rings drained, because the unit accepts such
-  // a write in the cycle it takes a descriptor.
+  // Software consumes only records already written and never moves COMP_HEAD back. It may
+  // write the ring geometry at any time, since the unit ignores such writes while the rings
+  // are in use.
   logic head_write_legal;
-  logic geometry_write;
-  logic rings_drained;
-
-  assign geometry_write = write_accept && (write_offset == REG_DESC_BASE
-      || write_offset == REG_DESC_SIZE || write_offset == REG_COMP_BASE
-      || write_offset == REG_COMP_SIZE);
-  assign rings_drained = desc_tail == u_dut.desc_head_r && comp_head == comp_count;
 
   assign head_write_legal = count_t'(comp_count - count_t'(write_data))
       <= count_t'(comp_count - comp_head);
@@ -344,8 +337,6 @@ module dhk_host_check
   m_head_legal :
   assume property (@(posedge i_clk)
       !i_rst_n || !(write_accept && write_offset == REG_COMP_HEAD) || head_write_legal);
-  m_geometry_idle :
-  assume property (@(posedge i_clk) !i_rst_n || !geometry_write || rings_drained);
 `endif
 
   // ======================================================================
@@ -547,8 +538,6 @@ module dhk_host_check
   m_head_legal :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       write_accept && write_offset == REG_COMP_HEAD |-> head_write_legal);
-  m_geometry_idle :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) geometry_write |-> rings_drained);
 
   a_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_counts);

@@ -243,6 +243,7 @@ module dhk_host
   logic ctrl_busy;
   logic soft_busy;
   logic status_busy;
+  logic rings_in_use;
   logic fetch_ok;
   logic fetch_take;
   logic comp_take;
@@ -255,6 +256,10 @@ module dhk_host
   assign ctrl_busy = ctrl_active_r || ctrl_pending_r;
   assign soft_busy = (ctrl_active_r && ctrl_soft_r) || (ctrl_pending_r && ctrl_pending_soft_r);
   assign status_busy = (!fatal_r && taken != 0) || ctrl_busy || comp_busy_r;
+
+  // The ring geometry may change only with both rings drained. A posted descriptor counts
+  // as in use, so a write can never land in the cycle that takes it.
+  assign rings_in_use = status_busy || desc_tail_r != desc_head_r || comp_head_r != comp_count_r;
 
   assign fetch_ok = desc_tail_r != fetch_count_r && 32'(taken) < QUEUE_DEPTH
       && comp_claimed < comp_entries && !fatal_r && !sweep_pending_r && !soft_busy;
@@ -449,7 +454,7 @@ module dhk_host
     ctrl_pending_zeroize_nxt = ctrl_pending_zeroize_r;
 
     // Register writes, some ignored while the rings are in use
-    if (!status_busy) begin
+    if (!rings_in_use) begin
       if (write_to(REG_DESC_BASE)) desc_base_nxt = write_data[AXI_ADDR_W-1:5];
       if (write_to(REG_COMP_BASE)) comp_base_nxt = write_data[AXI_ADDR_W-1:4];
       if (write_to(REG_DESC_SIZE) && write_data <= RING_LOG2_MAX) begin
@@ -789,6 +794,20 @@ module dhk_host
 
   a_ctrl_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ctrl_done |-> o_ctrl_valid);
+
+  a_geometry_fixed_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rings_in_use |=> $stable(
+      desc_base_r
+  ) && $stable(
+      desc_size_r
+  ) && $stable(
+      comp_base_r
+  ) && $stable(
+      comp_size_r
+  ));
+
+  a_geometry_fixed_on_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_take |-> rings_in_use);
 `endif
 
 endmodule

@@ -529,6 +529,7 @@ void test_registers(Bench& b) {
     TB_CHECK(b.top->o_keybus_timeout == value, "o_keybus_timeout follows the register");
     b.write(REG_COMP_HEAD, value, OKAY, 0xF, order);
     TB_CHECK(b.read(REG_COMP_HEAD) == (value & 0xFFFF), "COMP_HEAD is 16 bits");
+    b.write(REG_COMP_HEAD, 0, OKAY, 0xF, order);  // drained again, so the next base write counts
     b.write(REG_IRQ_ENABLE, value, OKAY, 0xF, order);
     TB_CHECK(b.read(REG_IRQ_ENABLE) == (value & 7), "IRQ_ENABLE is 3 bits");
   }
@@ -734,6 +735,64 @@ void test_reservation(Bench& b) {
   b.consume(10);
   b.wait_idle();
   b.check_records(0, 10, 0);
+}
+
+// The ring geometry takes writes only with both rings drained
+void test_geometry(Bench& b) {
+  long& tb_checks = b.tb_checks;
+  b.reset();
+  b.wait_sweep();
+  b.configure(3, 3);
+  b.status_by_tag.clear();
+  b.jobs.clear();
+  auto geometry_kept = [&](const char* what) {
+    b.write(REG_DESC_BASE, 0x4000'0000);
+    b.write(REG_DESC_SIZE, 5);
+    b.write(REG_COMP_BASE, 0x4001'0000);
+    b.write(REG_COMP_SIZE, 6);
+    TB_CHECK(b.read(REG_DESC_BASE) == DESC_BASE && b.read(REG_DESC_SIZE) == 3 && b.read(REG_COMP_BASE) == COMP_BASE &&
+                 b.read(REG_COMP_SIZE) == 3,
+             "ring geometry changed %s", what);
+  };
+
+  // Posted and not fetched, with STATUS.BUSY still clear
+  b.ring_ready_percent = 0;
+  b.post(make_desc(OP_ZEROIZE, 0, 0, 0, 0xA00));
+  b.doorbell();
+  for (int i = 0; i < 20; ++i) b.tick();
+  TB_CHECK(b.read(REG_DESC_HEAD) == 0 && !(b.read(REG_STATUS) & STATUS_BUSY), "descriptor not left waiting");
+  geometry_kept("with a descriptor posted");
+
+  // Job running, then its record owed
+  b.ring_ready_percent = 70;
+  b.job_hold = true;
+  bool ok = b.run_until([&] { return b.job_running; }, 2000);
+  TB_CHECK(ok, "job did not start");
+  TB_CHECK(!b.fetch_addrs.empty() && b.fetch_addrs.back() == DESC_BASE, "descriptor fetched from 0x%08x",
+           b.fetch_addrs.empty() ? 0u : b.fetch_addrs.back());
+  geometry_kept("with a job running");
+  b.comp_stall = true;
+  b.job_hold = false;
+  ok = b.run_until([&] { return bool(b.top->o_comp_req_valid); }, 2000);
+  TB_CHECK(ok, "record not requested");
+  geometry_kept("with a record owed");
+  b.comp_stall = false;
+  ok = b.run_until([&] { return b.records.size() == 1; }, 2000);
+  TB_CHECK(ok && b.records[0].addr == COMP_BASE, "record not written at the old base");
+
+  // Written and not consumed
+  TB_CHECK((b.read(REG_STATUS) & STATUS_BUSY) == 0, "STATUS.BUSY after the record");
+  geometry_kept("with a record not consumed");
+
+  // Both rings drained
+  b.consume(1);
+  b.write(REG_DESC_BASE, 0x4000'0000);
+  b.write(REG_DESC_SIZE, 5);
+  b.write(REG_COMP_BASE, 0x4001'0000);
+  b.write(REG_COMP_SIZE, 6);
+  TB_CHECK(b.read(REG_DESC_BASE) == 0x4000'0000 && b.read(REG_DESC_SIZE) == 5 &&
+               b.read(REG_COMP_BASE) == 0x4001'0000 && b.read(REG_COMP_SIZE) == 6,
+           "ring geometry refused with both rings drained");
 }
 
 // IRQ_STATUS is write-one-to-clear and o_irq is its enabled OR
@@ -1060,6 +1119,7 @@ int main(int argc, char** argv) {
   test_ring_order(b);
   test_queue_full(b);
   test_reservation(b);
+  test_geometry(b);
   test_interrupt(b);
   test_abort(b);
   test_abort_unwritten(b);
