@@ -52,9 +52,11 @@ as a known issue runs in the suite but does not pass yet.
      - The target's valid bit is cleared when the job passes its descriptor
        checks, and any ending other than OK leaves the slot zeroized and
        empty.
-     - ``top_import_errors``, a known issue: hash mismatch leaves the slot empty, but
-       an IMPORT ended by DMA_READ or ES_FAILURE leaves its slot valid. Unit
-       test ``keyslot`` covers the unit's own rules.
+     - ``top_import_errors``: HASH_MISMATCH, EK_MODULUS, DMA_READ and
+       ES_FAILURE each leave the slot empty. Unit test ``keyslot`` covers the
+       unit's own rules, a discard with no load open included. The valid bit
+       of an IMPORT target still falls only after the first load (see the
+       known issues).
    * - R4
      - A descriptor fetch error left queued jobs without records and secrets
        in the banks. Soft reset after a record write error retried the

@@ -162,9 +162,10 @@ matching Verilator test.
   descriptor and record size. The buffer macro returns arbitrary data
   (``dv/formal/stub``).
 * dhk_dma_fifo: no push into a full FIFO without a pop, no pop from an empty one.
-* dhk_keyslot: commands only after the sweep and only while ``o_busy`` is low, IMPORT and
-  OPEN only with no slot open, fills only into the slot opened by OPEN, COMMIT and DISCARD
-  only with a slot open, KEY_OUT only with no offer, one hash result per IMPORT,
+* dhk_keyslot: commands only after the sweep and only while ``o_busy`` is low, OPEN only
+  with no slot open, IMPORT only with no slot open or after the OPEN of its own slot,
+  fills only into the slot opened by OPEN, COMMIT only with a slot open, DISCARD of the
+  open slot or with none open, KEY_OUT only with no offer, one hash result per IMPORT,
   ``i_key_valid`` only while idle, aborts only after the sweep. The store macros return
   arbitrary data.
 * RAM wrappers: addresses below DEPTH, and no read and write of the same address in one

@@ -14,8 +14,6 @@ Failing tests and proofs
   u-hat, r-hat and the per-coefficient lane results are not visible at a named
   boundary (they stay inside the polynomial banks and ``dhk_pams``). K, the
   latency and the fresh-bit figures in that test pass.
-* ``top_import_errors``: an IMPORT ended by DMA_READ or ES_FAILURE leaves its
-  target slot valid, which breaks the rule of review row R3.
 * ``top_host`` stops at the ``dhk_poly`` assertion ``a_stream_on_time`` in its
   abort section. The abort bookkeeping bugs it first found in ``dhk_host``
   (a job accepted after an abort, and the retire distance not wrapping) are
@@ -76,6 +74,14 @@ Design weaknesses
   in those cycles. The interface specification makes the port synchronous
   with no word taken in the cycle of an error, and ``dhk_rng`` follows it
   (unit test ``rng``). The synchronizer has to go for the engine to follow it.
+* The IMPORT program of ``dhk_seq`` issues KS_IMPORT after the first load and
+  the reseed, so STATUS.SLOT_VALID of the target reads 1 until then, where the
+  interface specification clears it as the load phase starts. A failure in
+  that window still leaves the slot zeroized and empty, because the clear
+  program's KS_DISCARD zeroizes the named slot with or without a load open.
+  ``dhk_keyslot`` accepts KS_IMPORT after a KS_OPEN of the same slot, so a
+  KS_OPEN at the start of the IMPORT program, as KEYGEN has, would close the
+  gap.
 * A stop on error waits for the next step with no open stream pair, which
   during decryption can be up to the end of J, about 2,500 cycles.
 * The XOF_LIMIT path is reached only by a test build with a lowered acceptance

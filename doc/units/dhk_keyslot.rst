@@ -147,7 +147,8 @@ KS_FILL_RHO  6    region              Takes 8 rho words on i_word
 KS_FILL_HEK  7    region              Takes 8 H(ek) words on i_word
 KS_FILL_Z    8    region              Takes 8 shared z words on i_word_sh
 KS_COMMIT    9                        Ends an IMPORT or key generation
-KS_DISCARD   10                       Ends it with an error, and zeroizes the slot
+KS_DISCARD   10   region              Zeroizes the slot, and ends an open load with
+                                      an error
 KS_ZEROIZE   11   region              Zeroizes the slot
 KS_READ_S    12   region, poly        Streams s-hat_j and refreshes it in place
 KS_READ_Z    13   region              Streams z and refreshes it in place
@@ -168,12 +169,18 @@ runs. Assertions check both rules, and that no command arrives during the sweep.
 Slot state
 ----------
 
-IMPORT and OPEN clear the target's valid bit in the cycle after the command. COMMIT
-sets it, and stores the parameter set and the policy (ORed with i_kb_lock), only when
-the load has finished and, for IMPORT, exactly one hash result arrived with
-i_hash_equal set. Any other ending zeroizes the target and leaves it empty. Such endings
-are DISCARD, a COMMIT that fails these conditions, and i_abort while the target is
-open. A slot that has not been opened is changed only by ZEROIZE or by
+IMPORT and OPEN clear the target's valid bit in the cycle after the command. An IMPORT
+may follow an OPEN of the same slot, so a job can clear the valid bit before its first
+load and still take the dk stream later. COMMIT sets it, and stores the parameter set
+and the policy (ORed with i_kb_lock), only when the load has finished and, for IMPORT,
+exactly one hash result arrived with i_hash_equal set. Any other ending zeroizes the
+target and leaves it empty. Such endings are DISCARD, a COMMIT that fails these
+conditions, and i_abort while the target is open.
+
+DISCARD zeroizes the slot it names whether or not a load is open. The sequencer sends it
+from the clear program of every IMPORT or KEYGEN that ends other than OK, and an IMPORT
+can fail in its first load or in the reseed, before KS_IMPORT has reached the unit.
+Apart from that, a slot that has not been opened is changed only by ZEROIZE or by
 i_abort_zeroize, so a job refused by its descriptor checks or aborted while queued
 leaves it as it was. A command that arrives in the same cycle as i_abort is dropped,
 so an IMPORT or OPEN issued in that cycle leaves its slot unchanged.
@@ -293,8 +300,9 @@ is ``dhk::sha3_256`` of the encoded ek. The testbench checks:
   the value stays, over two passes,
 - z, t-hat, rho and H(ek) read back, and three stores streaming at once,
 - the valid-bit rules after a hash mismatch, a commit without a hash result, a commit in
-  mid-load, an abort in mid-load, an IMPORT in the cycle of an abort, a discard, an
-  abort with and without a zeroize mask, a ZEROIZE, and an IMPORT under the lock,
+  mid-load, an abort in mid-load, an IMPORT in the cycle of an abort, a discard in
+  mid-load, a discard with no load open, an IMPORT after the OPEN of its slot, an abort
+  with and without a zeroize mask, a ZEROIZE, and an IMPORT under the lock,
 - that READ_S, READ_Z and READ_T streams stop at an abort, and that s-hat and z are
   intact after it,
 - key generation fill, and the scratch region,

@@ -120,6 +120,7 @@ module dhk_keyslot_check
   logic  cmd_open;
   logic  cmd_end;
   logic  cmd_zeroize;
+  logic  cmd_discard;
   logic  cmd_bus;
   slot_t cmd_slot;
 
@@ -127,6 +128,7 @@ module dhk_keyslot_check
   assign cmd_open = cmd_take && i_cmd.op inside {KS_IMPORT, KS_OPEN};
   assign cmd_end = cmd_take && i_cmd.op inside {KS_COMMIT, KS_DISCARD};
   assign cmd_zeroize = cmd_take && i_cmd.op == KS_ZEROIZE;
+  assign cmd_discard = cmd_take && i_cmd.op == KS_DISCARD;
   assign cmd_slot = slot_t'(i_cmd.region);
   assign cmd_bus = cmd_take && i_cmd.op == KS_KEY_OUT
       && ((i_cmd.encaps ? i_cmd.policy : slot_policy[cmd_slot]) || i_kb_lock);
@@ -142,7 +144,7 @@ module dhk_keyslot_check
   logic [KEYSLOTS-1:0] valid_prev_r;
   logic [KEYSLOTS-1:0] commit_prev_r;  // slot committed in the previous cycle
   logic [KEYSLOTS-1:0] clear_prev_r;  // slot had a cause to lose its key
-  logic [KEYSLOTS-1:0] dropped_r;  // slot owned by a load that ended without commit
+  logic [KEYSLOTS-1:0] dropped_r;  // discarded, or its load ended without commit
   logic offer_r;  // key-bus offer in progress
   logic [31:0] offer_age_r;  // cycles of the offer so far, the current one included
   logic [31:0] offer_limit_r;
@@ -174,7 +176,7 @@ module dhk_keyslot_check
     end else begin
       commit_prev_r <= '0;
       clear_prev_r  <= i_abort ? i_abort_zeroize : '0;
-      if (cmd_zeroize) clear_prev_r[cmd_slot] <= 1'b1;
+      if (cmd_zeroize || cmd_discard) clear_prev_r[cmd_slot] <= 1'b1;
       if (cmd_open) clear_prev_r[cmd_slot] <= 1'b1;
 
       // Ownership
@@ -192,6 +194,7 @@ module dhk_keyslot_check
           dropped_r[open_slot_r] <= 1'b1;
         end
       end
+      if (cmd_discard) dropped_r[cmd_slot] <= 1'b1;
       if (i_hash_valid) hash_seen_r <= 1'b1;
 
       // Load streams
@@ -233,17 +236,21 @@ module dhk_keyslot_check
   // SEQUENCER RULES
   // ======================================================================
   // Commands come after the sweep, one at a time on an idle unit. IMPORT and OPEN
-  // own one slot at a time, and fills go to the slot that was opened.
+  // own one slot at a time, an IMPORT may follow the OPEN of its own slot, and fills go
+  // to the slot that was opened.
   logic cmd_legal;
 
   always_comb begin
     cmd_legal = o_sweep_done && !o_busy && i_cmd.region <= REGION_SCRATCH
         && i_cmd.op <= KS_KEY_OUT && i_cmd.pset != 2'd3;
     if (i_cmd.op inside {KS_IMPORT, KS_OPEN, KS_FILL_S, KS_FILL_Z, KS_READ_S, KS_READ_Z,
-                         KS_ZEROIZE} && i_cmd.region == REGION_SCRATCH) begin
+                         KS_DISCARD, KS_ZEROIZE} && i_cmd.region == REGION_SCRATCH) begin
       cmd_legal = 1'b0;
     end
-    if (i_cmd.op inside {KS_IMPORT, KS_OPEN} && open_r) begin
+    if (i_cmd.op == KS_OPEN && open_r) begin
+      cmd_legal = 1'b0;
+    end
+    if (i_cmd.op == KS_IMPORT && open_r && (open_import_r || cmd_slot != open_slot_r)) begin
       cmd_legal = 1'b0;
     end
     if ((i_cmd.op inside {KS_FILL_S, KS_FILL_Z} || (i_cmd.op inside {KS_FILL_T, KS_FILL_RHO,
@@ -251,7 +258,10 @@ module dhk_keyslot_check
         && !(open_r && !open_import_r && cmd_slot == open_slot_r)) begin
       cmd_legal = 1'b0;
     end
-    if (i_cmd.op inside {KS_COMMIT, KS_DISCARD} && !open_r) begin
+    if (i_cmd.op == KS_COMMIT && !open_r) begin
+      cmd_legal = 1'b0;
+    end
+    if (i_cmd.op == KS_DISCARD && open_r && cmd_slot != open_slot_r) begin
       cmd_legal = 1'b0;
     end
     if (i_cmd.op == KS_KEY_OUT && offer_r) begin

@@ -385,7 +385,9 @@ module dhk_keyslot
     end
 
     // Zeroize requests
-    if (cmd_zeroize) begin
+    // A discard clears the slot it names even with no load open, because a job can fail
+    // before its IMPORT command has reached the unit.
+    if (cmd_zeroize || cmd_discard) begin
       zero_pending_nxt[region_t'(cmd_slot)] = 1'b1;
     end
     if (i_abort) begin
@@ -610,8 +612,14 @@ module dhk_keyslot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       loading_r && load_import_r && i_hash_valid |-> !hash_seen_r);
 
+  a_discard_names_open_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_discard && loading_r |-> cmd_slot == load_slot_r);
+
+  // An IMPORT may follow the OPEN of its own slot, so the job can clear the valid bit first
   a_open_not_nested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_import || cmd_open |-> !loading_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_open || (cmd_import && (load_import_r || cmd_slot != load_slot_r)) |-> !loading_r);
 
   a_stores_free_for_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -626,7 +634,7 @@ module dhk_keyslot
   a_secret_slot_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && i_cmd.op inside {KS_IMPORT, KS_OPEN, KS_FILL_S, KS_FILL_Z, KS_READ_S,
-          KS_READ_Z, KS_ZEROIZE} |-> i_cmd.region != REGION_SCRATCH);
+          KS_READ_Z, KS_DISCARD, KS_ZEROIZE} |-> i_cmd.region != REGION_SCRATCH);
 
   a_stream_shares_canonical :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

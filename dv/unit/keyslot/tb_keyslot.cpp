@@ -746,6 +746,27 @@ int main(int argc, char** argv) {
   bench.wait_not_busy();
   check_region_zero(bench, 3, "discard");
 
+  // A discard with no load open still zeroizes the slot it names. A job can fail in its
+  // first load, before the IMPORT command has reached the unit.
+  TB_CHECK(import_key(bench, 3, keys[3], 0), "slot 3 not valid after import");
+  bench.wait_not_busy();
+  bench.command(encode_cmd(KS_DISCARD, 3));
+  bench.idle(1);
+  TB_CHECK(!(bench.top()->o_slot_valid >> 3 & 1), "slot 3 valid after a discard with no load open");
+  bench.wait_not_busy();
+  check_region_zero(bench, 3, "discard with no load open");
+  TB_CHECK(bench.top()->o_slot_valid == 0x7, "discard with no load open changed other slots: %x",
+           bench.top()->o_slot_valid);
+
+  // An IMPORT may follow the OPEN of its own slot, and commits as usual
+  bench.command(encode_cmd(KS_OPEN, 3, 0, keys[3].pset, 0));
+  bench.idle(1);
+  TB_CHECK(import_key(bench, 3, keys[3], 0), "IMPORT after OPEN of its slot not valid");
+  check_s(bench, 3, keys[3], "IMPORT after OPEN");
+  bench.command(encode_cmd(KS_ZEROIZE, 3));
+  bench.wait_not_busy();
+  TB_CHECK(bench.top()->o_slot_valid == 0x7, "valid bits %x after IMPORT after OPEN", bench.top()->o_slot_valid);
+
   // Abort with no load: only the masked slots change.
   bench.top()->i_abort = 1;
   bench.top()->i_abort_zeroize = 0;
