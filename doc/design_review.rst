@@ -42,8 +42,7 @@ as a known issue runs in the suite but does not pass yet.
        ``dhk_seq`` while a job is taken or a sweep is pending.
      - ``top_decaps`` (zero toggles outside ``dhk_host`` over 10,000 idle cycles, then
        a decapsulation) and ``top_host`` (doorbell after more than 10,000 idle
-       cycles). ``top_host`` is a known issue for a later stop in its abort
-       section.
+       cycles).
    * - R3
      - IMPORT over a valid slot failing after s-hat was overwritten (bad ek
        coefficient, abort, RNG or entropy error) left the slot valid with new

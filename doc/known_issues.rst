@@ -14,10 +14,6 @@ Failing tests and proofs
   u-hat, r-hat and the per-coefficient lane results are not visible at a named
   boundary (they stay inside the polynomial banks and ``dhk_pams``). K, the
   latency and the fresh-bit figures in that test pass.
-* ``top_host`` stops at the ``dhk_poly`` assertion ``a_stream_on_time`` in its
-  abort section. The abort bookkeeping bugs it first found in ``dhk_host``
-  (a job accepted after an abort, and the retire distance not wrapping) are
-  fixed, and the bounded task ``run`` of ``host_abort.sby`` passes.
 * ``top_keybus`` finds KEYGEN drawing each seed as its own share-grouped run
   of entropy words, as ``dhk_seq`` does, where the interface specification
   groups d and z together, so the ek of KEYGEN differs from the model's for

@@ -182,12 +182,13 @@ from the clear program of every IMPORT or KEYGEN that ends other than OK, and an
 can fail in its first load or in the reseed, before KS_IMPORT has reached the unit.
 Apart from that, a slot that has not been opened is changed only by ZEROIZE or by
 i_abort_zeroize, so a job refused by its descriptor checks or aborted while queued
-leaves it as it was. A command that arrives in the same cycle as i_abort is dropped,
-so an IMPORT or OPEN issued in that cycle leaves its slot unchanged.
+leaves it as it was. A command other than a read that arrives in the same cycle as
+i_abort is dropped, so an IMPORT or OPEN issued in that cycle leaves its slot unchanged.
+A read in that cycle is taken, for the reason given under Masking and refresh.
 
 A zeroize clears the slot's valid bit, parameter set and policy in the cycle after the
 request, then writes zero to its secret words, its public region and its z flops. It
-waits until every store is idle, so a READ_S pass that i_abort interrupts finishes
+waits until every store is idle, so a read that was running at an i_abort finishes
 first. o_zeroize_busy is low again 362 cycles after a KS_ZEROIZE command when no other
 zeroize is pending. The host must hold the next job while o_zeroize_busy is high.
 
@@ -257,10 +258,11 @@ The pipeline keeps the transition rule as follows:
 Assertions check the zero write before each refreshed write, the zero RAM output after
 a pass and a zeroize, and the zero z word before each write-back.
 
-An i_abort during READ_S or READ_Z does not stop the pass. The rest of it runs with the
-randomness forced to zero, which writes the old shares back, and its valid is low from
-the cycle after the abort, so the slot keeps a complete sharing. READ_T, READ_RHO and
-READ_HEK stop at once, also with valid low from the cycle after the abort.
+An i_abort does not stop a read. Every read stream runs to its end with its refresh and
+its usual timing, because its consumer in dhk_poly, dhk_xof or dhk_mkeccak was commanded
+beside it, and the sequencer keeps running the job, randomness windows included, up to
+the next barrier. A stream cut short would leave that consumer taking coefficients that
+never come. An abort ends a load, withdraws a key-bus offer and clears K.
 
 Shared secret
 -------------
@@ -303,8 +305,9 @@ is ``dhk::sha3_256`` of the encoded ek. The testbench checks:
   mid-load, an abort in mid-load, an IMPORT in the cycle of an abort, a discard in
   mid-load, a discard with no load open, an IMPORT after the OPEN of its slot, an abort
   with and without a zeroize mask, a ZEROIZE, and an IMPORT under the lock,
-- that READ_S, READ_Z and READ_T streams stop at an abort, and that s-hat and z are
-  intact after it,
+- that READ_S, READ_Z and READ_T streams run to their end through an abort with the
+  key's values, that a READ_RHO issued in the cycle of an abort runs in full, and that
+  s-hat and z are intact after it,
 - key generation fill, and the scratch region,
 - K under the memory policy, and that the unmask output is zero in every other cycle of
   the run,

@@ -68,8 +68,9 @@ module dhk_keyslot
 );
 
   // COMMAND DECODE
-  // A command in the cycle of an abort is dropped, so no store starts an operation
-  // that the abort would have to stop.
+  // A read in the cycle of an abort is taken, because its consumer was commanded beside it
+  // and runs on up to the next barrier. Any other command in that cycle is dropped.
+  logic cmd_is_read;
   logic cmd_take;
   logic cmd_import;
   logic cmd_open;
@@ -90,7 +91,8 @@ module dhk_keyslot
   slot_t cmd_slot;
   logic [2:0] cmd_k;
 
-  assign cmd_take = i_cmd_valid && !i_abort;
+  assign cmd_is_read = i_cmd.op inside {KS_READ_S, KS_READ_Z, KS_READ_T, KS_READ_RHO, KS_READ_HEK};
+  assign cmd_take = i_cmd_valid && (!i_abort || cmd_is_read);
   assign cmd_import = cmd_take && i_cmd.op == KS_IMPORT;
   assign cmd_open = cmd_take && i_cmd.op == KS_OPEN;
   assign cmd_load_ek = cmd_take && i_cmd.op == KS_LOAD_EK;

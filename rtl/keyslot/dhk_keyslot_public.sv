@@ -15,7 +15,7 @@ module dhk_keyslot_public
     input region_t   i_region,
     input poly_idx_t i_poly,             // t-hat polynomial to read, or the first to write
     input logic      i_hek,              // words are H(ek) rather than rho
-    input logic      i_abort,
+    input logic      i_abort,            // ends a write, a read runs on
 
     // Write beats, never both in one cycle
     input logic    i_coef_valid,
@@ -196,7 +196,7 @@ module dhk_keyslot_public
         if (read_t_fetch) begin
           t_addr_nxt = t_addr_r + P_ADDR_W'(1);
         end
-        if (i_abort || step_r == READ_T_LAST) begin
+        if (step_r == READ_T_LAST) begin
           mode_nxt = MODE_IDLE;
         end
       end
@@ -204,7 +204,7 @@ module dhk_keyslot_public
         if (read_word_fetch) begin
           word_addr_nxt = word_addr_r + P_ADDR_W'(1);
         end
-        if (i_abort || step_r == READ_WORD_LAST) begin
+        if (step_r == READ_WORD_LAST) begin
           mode_nxt = MODE_IDLE;
         end
       end
@@ -264,10 +264,10 @@ module dhk_keyslot_public
       word_valid_r <= 1'b0;
       word_r <= '0;
     end else begin
-      t_valid_r <= read_t_mux && !i_abort;
-      t_r <= read_t_mux && !i_abort ? ram_rd_data[read_t_pos*COEF_W+:COEF_W] : '0;
-      word_valid_r <= read_word_mux && !i_abort;
-      word_r <= read_word_mux && !i_abort ? ram_rd_data[31:0] : '0;
+      t_valid_r <= read_t_mux;
+      t_r <= read_t_mux ? ram_rd_data[read_t_pos*COEF_W+:COEF_W] : '0;
+      word_valid_r <= read_word_mux;
+      word_r <= read_word_mux ? ram_rd_data[31:0] : '0;
     end
   end
 

@@ -13,7 +13,7 @@ module dhk_keyslot_secret
     input slot_t     i_slot,
     input poly_idx_t i_poly,         // first polynomial of a pass or a write
     input poly_idx_t i_last_poly,    // last polynomial of a write
-    input logic      i_abort,
+    input logic      i_abort,        // ends a write, a pass runs on
 
     // Write beats
     input logic     i_pub_valid,  // public coefficient, masked on entry
@@ -54,8 +54,6 @@ module dhk_keyslot_secret
   slot_t slot_nxt;
   poly_idx_t poly_r;
   poly_idx_t poly_nxt;
-  logic quiet_r;  // pass aborted, finishes without randomness or output
-  logic quiet_nxt;
   logic [9:0] beats_r;  // write beats through the refresh
   logic [9:0] beats_nxt;
   poly_idx_t last_poly_r;
@@ -202,7 +200,7 @@ module dhk_keyslot_secret
   end
 
   assign refresh_in   = refresh_in_r;
-  assign refresh_rand = (pass_refresh && !quiet_r) || taken_valid_r ? i_res : '0;
+  assign refresh_rand = pass_refresh || taken_valid_r ? i_res : '0;
 
   dhk_ref_arith u_refresh (
       .i_clk (i_clk),
@@ -238,7 +236,6 @@ module dhk_keyslot_secret
     slot_nxt = slot_r;
     poly_nxt = poly_r;
     last_poly_nxt = last_poly_r;
-    quiet_nxt = quiet_r;
     beats_nxt = beats_r;
     o_write_done = 1'b0;
     o_zero_done = 1'b0;
@@ -247,7 +244,6 @@ module dhk_keyslot_secret
       MODE_IDLE: begin
         step_nxt  = '0;
         beats_nxt = '0;
-        quiet_nxt = 1'b0;
         if (i_pass_start || i_write_start || i_zero_start) begin
           slot_nxt = i_slot;
           poly_nxt = i_poly;
@@ -263,9 +259,6 @@ module dhk_keyslot_secret
       end
       MODE_PASS: begin
         step_nxt = step_r + STEP_W'(1);
-        if (i_abort) begin
-          quiet_nxt = 1'b1;
-        end
         if (step_r == PASS_LAST) begin
           mode_nxt = MODE_IDLE;
         end
@@ -298,7 +291,6 @@ module dhk_keyslot_secret
       slot_r <= '0;
       poly_r <= '0;
       last_poly_r <= '0;
-      quiet_r <= 1'b0;
       beats_r <= '0;
       taken_valid_r <= 1'b0;
       stage_valid_r <= 1'b0;
@@ -308,7 +300,6 @@ module dhk_keyslot_secret
       slot_r <= slot_nxt;
       poly_r <= poly_nxt;
       last_poly_r <= last_poly_nxt;
-      quiet_r <= quiet_nxt;
       beats_r <= beats_nxt;
       taken_valid_r <= take_pub || take_sh;
       stage_valid_r <= taken_valid_r;
@@ -316,7 +307,7 @@ module dhk_keyslot_secret
   end
 
   // OUTPUTS
-  assign o_s_valid = pass_out_valid && !quiet_r;
+  assign o_s_valid = pass_out_valid;
   assign o_s = o_s_valid ? refresh_out : '0;
   assign o_busy = mode_r != MODE_IDLE;
 
@@ -335,8 +326,7 @@ module dhk_keyslot_secret
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take_pub && take_sh));
 
   a_residues_for_refresh :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pass_refresh && !quiet_r |-> i_res_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_refresh |-> i_res_valid);
 
   a_residues_for_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) taken_valid_r |-> i_res_valid);

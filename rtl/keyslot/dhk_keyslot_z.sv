@@ -6,11 +6,11 @@ module dhk_keyslot_z
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic  i_read_start,   // stream z and refresh it in place
-    input logic  i_write_start,
-    input logic  i_zero_start,
+    input logic i_read_start,  // stream z and refresh it in place
+    input logic i_write_start,
+    input logic i_zero_start,
     input slot_t i_slot,
-    input logic  i_abort,
+    input logic i_abort,  // ends a write, a read runs on
 
     // Write beats
     input logic       i_pub_valid,  // public word, masked here
@@ -43,8 +43,6 @@ module dhk_keyslot_z
   logic [WORD_IDX_W:0] step_nxt;
   logic [WORD_IDX_W-1:0] back_r;  // word at the gadget output
   logic back_valid_r;
-  logic quiet_r;
-  logic quiet_nxt;
 
   // STORE
   word32_t [SHARES-1:0][KEYSLOTS-1:0][SEED_WORDS-1:0] z_r;
@@ -70,9 +68,7 @@ module dhk_keyslot_z
       for (int d = 0; d < SHARES; d++) begin
         gadget_in[d] = z_r[d][slot_r][step_r[WORD_IDX_W-1:0]];
       end
-      if (!quiet_r) begin
-        gadget_rand = i_rand;
-      end
+      gadget_rand = i_rand;
     end else if (write_take) begin
       gadget_in   = i_sh_valid ? i_sh : {32'd0, 32'd0, i_pub};
       gadget_rand = i_rand;
@@ -116,13 +112,11 @@ module dhk_keyslot_z
   always_comb begin
     mode_nxt = mode_r;
     step_nxt = step_r;
-    quiet_nxt = quiet_r;
     o_write_done = 1'b0;
 
     unique case (mode_r)
       MODE_IDLE: begin
-        step_nxt  = '0;
-        quiet_nxt = 1'b0;
+        step_nxt = '0;
         if (i_read_start) begin
           mode_nxt = MODE_READ;
         end else if (i_write_start) begin
@@ -131,9 +125,6 @@ module dhk_keyslot_z
       end
       MODE_READ: begin
         step_nxt = step_r + 1'b1;
-        if (i_abort) begin
-          quiet_nxt = 1'b1;
-        end
         if (step_r == (WORD_IDX_W + 1)'(SEED_WORDS)) begin
           mode_nxt = MODE_IDLE;
         end
@@ -159,7 +150,6 @@ module dhk_keyslot_z
       step_r <= '0;
       back_r <= '0;
       back_valid_r <= 1'b0;
-      quiet_r <= 1'b0;
     end else begin
       mode_r <= mode_nxt;
       if (mode_r == MODE_IDLE && (i_read_start || i_write_start)) begin
@@ -168,7 +158,6 @@ module dhk_keyslot_z
       step_r <= step_nxt;
       back_r <= step_r[WORD_IDX_W-1:0];
       back_valid_r <= read_take || (write_take && !i_abort);
-      quiet_r <= quiet_nxt;
     end
   end
 
@@ -179,7 +168,7 @@ module dhk_keyslot_z
     if (!i_rst_n) begin
       z_valid_r <= 1'b0;
     end else begin
-      z_valid_r <= read_take && !quiet_r && !i_abort;
+      z_valid_r <= read_take;
     end
   end
 

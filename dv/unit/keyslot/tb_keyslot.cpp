@@ -776,42 +776,70 @@ int main(int argc, char** argv) {
            bench.top()->o_slot_valid);
   check_s(bench, 1, keys[1], "abort without mask");
 
-  // Abort during a READ_S pass keeps the slot whole, and the stream stops at the abort.
+  // Reads run to their end through an abort, because their consumers were commanded beside
+  // them. The slot stays whole and the streamed values are the key's.
   bench.clear_streams();
-  uint64_t issued = bench.command(encode_cmd(KS_READ_S, 2, 1));
+  bench.command(encode_cmd(KS_READ_S, 2, 1));
   bench.idle(100);
   bench.top()->i_abort = 1;
-  uint64_t aborted = bench.command(encode_cmd(KS_NOP, 0));
+  bench.command(encode_cmd(KS_NOP, 0));
   bench.wait_not_busy();
-  TB_CHECK(bench.s_beats.size() == aborted - (issued + READ_S_FIRST) + 1,
-           "READ_S gave %zu beats up to an abort in cycle %llu", bench.s_beats.size(),
-           (unsigned long long)(aborted - issued));
+  TB_CHECK(bench.s_beats.size() == 256, "READ_S gave %zu beats around an abort", bench.s_beats.size());
+  {
+    bool values = bench.s_beats.size() == 256;
+    for (size_t n = 0; values && n < 256; ++n) {
+      const CoefSh& beat = bench.s_beats[n].second;
+      uint32_t sum = (uint32_t(beat.share[0]) + beat.share[1] + beat.share[2]) % dhk::Q;
+      values = sum == keys[2].s_hat[1][n];
+    }
+    TB_CHECK(values, "READ_S values across an abort differ from the key");
+  }
   TB_CHECK(bench.top()->o_slot_valid == 0x7, "abort during READ_S changed slots");
   check_s(bench, 2, keys[2], "abort during READ_S");
   check_z(bench, 2, keys[2].z, "abort during READ_S");
 
-  // Abort during a READ_Z stream keeps z whole.
   bench.clear_streams();
-  issued = bench.command(encode_cmd(KS_READ_Z, 0));
+  bench.command(encode_cmd(KS_READ_Z, 0));
   bench.idle(3);
   bench.top()->i_abort = 1;
-  aborted = bench.command(encode_cmd(KS_NOP, 0));
+  bench.command(encode_cmd(KS_NOP, 0));
   bench.wait_not_busy();
-  TB_CHECK(bench.z_beats.size() == aborted - (issued + READ_Z_FIRST) + 1,
-           "READ_Z gave %zu beats up to an abort in cycle %llu", bench.z_beats.size(),
-           (unsigned long long)(aborted - issued));
+  TB_CHECK(bench.z_beats.size() == 8, "READ_Z gave %zu beats around an abort", bench.z_beats.size());
+  {
+    bool values = bench.z_beats.size() == 8;
+    for (size_t w = 0; values && w < 8; ++w) {
+      const ZSh& beat = bench.z_beats[w].second;
+      values = (beat.share[0] ^ beat.share[1] ^ beat.share[2]) == keys[0].z[w];
+    }
+    TB_CHECK(values, "READ_Z values across an abort differ from the key");
+  }
   check_z(bench, 0, keys[0].z, "abort during READ_Z");
 
-  // Abort during a READ_T stream stops it.
   bench.clear_streams();
-  issued = bench.command(encode_cmd(KS_READ_T, 0, 0));
+  bench.command(encode_cmd(KS_READ_T, 0, 0));
   bench.idle(40);
   bench.top()->i_abort = 1;
-  aborted = bench.command(encode_cmd(KS_NOP, 0));
+  bench.command(encode_cmd(KS_NOP, 0));
   bench.wait_not_busy();
-  TB_CHECK(bench.t_beats.size() == aborted - (issued + READ_T_FIRST) + 1,
-           "READ_T gave %zu beats up to an abort in cycle %llu", bench.t_beats.size(),
-           (unsigned long long)(aborted - issued));
+  TB_CHECK(bench.t_beats.size() == 256, "READ_T gave %zu beats around an abort", bench.t_beats.size());
+  {
+    bool values = bench.t_beats.size() == 256;
+    for (size_t n = 0; values && n < 256; ++n) values = bench.t_beats[n].second == keys[0].t_hat[0][n];
+    TB_CHECK(values, "READ_T values across an abort differ from the key");
+  }
+
+  // A read issued in the cycle of an abort is taken and runs in full
+  bench.clear_streams();
+  bench.top()->i_abort = 1;
+  bench.command(encode_cmd(KS_READ_RHO, 1));
+  bench.wait_not_busy();
+  TB_CHECK(bench.word_beats.size() == 8, "READ_RHO in the cycle of an abort gave %zu words",
+           bench.word_beats.size());
+  {
+    bool values = bench.word_beats.size() == 8;
+    for (size_t w = 0; values && w < 8; ++w) values = bench.word_beats[w].second == keys[1].rho[w];
+    TB_CHECK(values, "READ_RHO in the cycle of an abort gave wrong words");
+  }
 
   // An IMPORT in the cycle of an abort does not start, so its slot stays valid.
   bench.top()->i_abort = 1;
@@ -847,7 +875,7 @@ int main(int argc, char** argv) {
   check_public(bench, 2, keys[2], "beside abort mask");
 
   // ZEROIZE command, with its documented length.
-  issued = bench.command(encode_cmd(KS_ZEROIZE, 2));
+  uint64_t issued = bench.command(encode_cmd(KS_ZEROIZE, 2));
   TB_CHECK(!(bench.top()->o_slot_valid >> 2 & 1), "slot 2 valid after ZEROIZE");
   while (bench.top()->o_zeroize_busy && bench.cycle() < issued + 2000) bench.tick();
   int zeroize_cycles = int(bench.cycle() + 1 - issued);
