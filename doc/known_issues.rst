@@ -78,6 +78,13 @@ Design weaknesses
   ``dhk_keyslot`` accepts KS_IMPORT after a KS_OPEN of the same slot, so a
   KS_OPEN at the start of the IMPORT program, as KEYGEN has, would close the
   gap.
+* The clock enable of ``dhk_keyslot`` (the ``dhk_seq`` enable widened by
+  ``dhk_top_keyslot_enable``) does not include the abort pulse ``o_ks_abort``.
+  An abort that arrives while the keyslot clock is gated is never seen by the
+  unit, so the slots of its zeroize mask keep their keys. A DECAPS aborted at
+  steps of 450 cycles with a mask, in a probe outside the suite, had the
+  masked slot zeroized only where the keyslot happened to be clocked.
+  ``top_host`` aborts while the keyslot is clocked, so it does not show this.
 * A stop on error waits for the next step with no open stream pair, which
   during decryption can be up to the end of J, about 2,500 cycles.
 * The XOF_LIMIT path is reached only by a test build with a lowered acceptance

@@ -163,8 +163,9 @@ A load (IMPORT, LOAD_EK and the FILL commands) ends with one o_load_done pulse o
 three cycles after its last beat, and only one load runs at a time. The beats of an
 IMPORT go to the store that their position in the dk names, so the coefficient and word
 ports must never carry a beat in the same cycle. A command for a store must not be
-issued while that store is busy with an earlier command (see Timing) or while a zeroize
-runs. Assertions check both rules, and that no command arrives during the sweep.
+issued while that store is busy with an earlier command (see Timing). Assertions check
+this rule, and that no command arrives during the sweep. A command may arrive while a
+zeroize runs, as described under Slot state.
 
 Slot state
 ----------
@@ -191,6 +192,13 @@ request, then writes zero to its secret words, its public region and its z flops
 waits until every store is idle, so a read that was running at an i_abort finishes
 first. o_zeroize_busy is low again 362 cycles after a KS_ZEROIZE command when no other
 zeroize is pending. The host must hold the next job while o_zeroize_busy is high.
+
+A zeroize gives way to a command that needs any of the three stores. The command takes
+its store in its usual cycle, the region goes back to pending, and the zeroize
+starts again from its first word once every store is idle. An abort starts the zeroize
+of its mask at once, but the job runs on to its next barrier, so its reads can arrive
+while that zeroize runs. The slot's valid bit stays clear and o_zeroize_busy stays high
+throughout, and a_zeroize_gives_way checks the hand-over.
 
 After i_rst_n every slot is empty, and the sweep zeroizes the five regions one after
 the other and clears K. o_sweep_done is set by the 1,805th rising edge with i_rst_n
@@ -308,6 +316,8 @@ is ``dhk::sha3_256`` of the encoded ek. The testbench checks:
 - that READ_S, READ_Z and READ_T streams run to their end through an abort with the
   key's values, that a READ_RHO issued in the cycle of an abort runs in full, and that
   s-hat and z are intact after it,
+- a READ_S and then a READ_T during the zeroize of an abort mask, each with the key's
+  values, and the masked region zero at the end,
 - key generation fill, and the scratch region,
 - K under the memory policy, and that the unmask output is zero in every other cycle of
   the run,

@@ -216,6 +216,7 @@ module dhk_keyslot
   region_t zero_region_r;
   region_t zero_region_nxt;
   logic zero_start;
+  logic zero_yield;
   region_t zero_next;
   logic sweep_done_r;
   logic engines_idle;
@@ -258,6 +259,13 @@ module dhk_keyslot
     z_zero_start = zero_start && zero_next != REGION_SCRATCH;
     z_slot = zero_start ? slot_t'(zero_next) : cmd_slot;
   end
+
+  // A store command during a zeroize takes the store, and the zeroize starts again once the
+  // stores are free. After an abort the job runs on to its next barrier, so its commands
+  // can meet a zeroize that the abort started.
+  assign zero_yield = zero_active_r && (secret_pass_start || secret_write_start
+      || public_read_t_start || public_read_word_start || public_write_start || z_read_start
+      || z_write_start);
 
   // LOAD AND SLOT STATE
   always_comb begin
@@ -395,6 +403,9 @@ module dhk_keyslot
     if (i_abort) begin
       zero_pending_nxt[KEYSLOTS-1:0] = zero_pending_nxt[KEYSLOTS-1:0] | i_abort_zeroize;
     end
+    if (zero_yield) begin
+      zero_pending_nxt[zero_region_r] = 1'b1;
+    end
     if (zero_start) begin
       zero_pending_nxt[zero_next] = 1'b0;
     end
@@ -413,7 +424,7 @@ module dhk_keyslot
     if (zero_start) begin
       zero_active_nxt = 1'b1;
       zero_region_nxt = zero_next;
-    end else if (public_zero_done) begin
+    end else if (public_zero_done || zero_yield) begin
       zero_active_nxt = 1'b0;
     end
   end
@@ -477,6 +488,7 @@ module dhk_keyslot
       .i_pass_start (secret_pass_start),
       .i_write_start(secret_write_start),
       .i_zero_start (secret_zero_start),
+      .i_zero_stop  (zero_yield),
       .i_slot       (secret_slot),
       .i_poly       (secret_poly),
       .i_last_poly  (secret_last_poly),
@@ -502,6 +514,7 @@ module dhk_keyslot
       .i_write_start    (public_write_start),
       .i_write_stop     (public_write_stop),
       .i_zero_start     (public_zero_start),
+      .i_zero_stop      (zero_yield),
       .i_region         (public_region),
       .i_poly           (public_poly),
       .i_hek            (public_hek),
@@ -623,11 +636,9 @@ module dhk_keyslot
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_open || (cmd_import && (load_import_r || cmd_slot != load_slot_r)) |-> !loading_r);
 
-  a_stores_free_for_command :
+  a_zeroize_gives_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && i_cmd.op inside {KS_IMPORT, KS_LOAD_EK, KS_READ_S, KS_READ_Z, KS_READ_T,
-          KS_READ_RHO, KS_READ_HEK, KS_FILL_S, KS_FILL_T, KS_FILL_RHO, KS_FILL_HEK,
-          KS_FILL_Z} |-> !zero_active_r);
+      zero_yield |=> !zero_active_r && zero_pending_r != '0);
 
   a_region_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -12,6 +12,7 @@ module dhk_keyslot_public
     input logic      i_write_start,
     input logic      i_write_stop,       // every beat of the write has been taken
     input logic      i_zero_start,
+    input logic      i_zero_stop,        // a zeroize gives way to the start of this cycle
     input region_t   i_region,
     input poly_idx_t i_poly,             // t-hat polynomial to read, or the first to write
     input logic      i_hek,              // words are H(ek) rather than rho
@@ -164,6 +165,11 @@ module dhk_keyslot_public
   end
 
   // CONTROL
+  // A start during a zeroize is taken as from idle, and the zeroize is abandoned.
+  logic start_open;
+
+  assign start_open = mode_r == MODE_IDLE || (mode_r == MODE_ZERO && i_zero_stop);
+
   always_comb begin
     mode_nxt = mode_r;
     step_nxt = step_r + STEP_W'(1);
@@ -172,61 +178,63 @@ module dhk_keyslot_public
     word_addr_nxt = word_addr_r;
     o_zero_done = 1'b0;
 
-    unique case (mode_r)
-      MODE_IDLE: begin
-        step_nxt  = '0;
-        phase_nxt = '0;
-        if (i_read_t_start || i_read_word_start || i_write_start) begin
-          t_addr_nxt = region_base(i_region) + poly_offset(i_poly);
-          word_addr_nxt = region_base(i_region) + P_ADDR_W'(i_hek ? P_HEK_OFFSET : P_RHO_OFFSET);
-        end else if (i_zero_start) begin
-          word_addr_nxt = region_base(i_region);
-        end
-        if (i_read_t_start) begin
-          mode_nxt = MODE_READ_T;
-        end else if (i_read_word_start) begin
-          mode_nxt = MODE_READ_WORD;
-        end else if (i_write_start) begin
-          mode_nxt = MODE_WRITE;
-        end else if (i_zero_start) begin
-          mode_nxt = MODE_ZERO;
-        end
+    if (start_open) begin
+      mode_nxt  = MODE_IDLE;
+      step_nxt  = '0;
+      phase_nxt = '0;
+      if (i_read_t_start || i_read_word_start || i_write_start) begin
+        t_addr_nxt = region_base(i_region) + poly_offset(i_poly);
+        word_addr_nxt = region_base(i_region) + P_ADDR_W'(i_hek ? P_HEK_OFFSET : P_RHO_OFFSET);
+      end else if (i_zero_start) begin
+        word_addr_nxt = region_base(i_region);
       end
-      MODE_READ_T: begin
-        if (read_t_fetch) begin
-          t_addr_nxt = t_addr_r + P_ADDR_W'(1);
-        end
-        if (step_r == READ_T_LAST) begin
-          mode_nxt = MODE_IDLE;
-        end
+      if (i_read_t_start) begin
+        mode_nxt = MODE_READ_T;
+      end else if (i_read_word_start) begin
+        mode_nxt = MODE_READ_WORD;
+      end else if (i_write_start) begin
+        mode_nxt = MODE_WRITE;
+      end else if (i_zero_start) begin
+        mode_nxt = MODE_ZERO;
       end
-      MODE_READ_WORD: begin
-        if (read_word_fetch) begin
+    end else begin
+      unique case (mode_r)
+        MODE_READ_T: begin
+          if (read_t_fetch) begin
+            t_addr_nxt = t_addr_r + P_ADDR_W'(1);
+          end
+          if (step_r == READ_T_LAST) begin
+            mode_nxt = MODE_IDLE;
+          end
+        end
+        MODE_READ_WORD: begin
+          if (read_word_fetch) begin
+            word_addr_nxt = word_addr_r + P_ADDR_W'(1);
+          end
+          if (step_r == READ_WORD_LAST) begin
+            mode_nxt = MODE_IDLE;
+          end
+        end
+        MODE_WRITE: begin
+          if (write_t_word) begin
+            t_addr_nxt = t_addr_r + P_ADDR_W'(1);
+          end
+          if (write_word) begin
+            word_addr_nxt = word_addr_r + P_ADDR_W'(1);
+          end
+          if (i_abort || i_write_stop) begin
+            mode_nxt = MODE_IDLE;
+          end
+        end
+        default: begin
           word_addr_nxt = word_addr_r + P_ADDR_W'(1);
+          if (step_r == ZERO_LAST) begin
+            mode_nxt = MODE_IDLE;
+            o_zero_done = 1'b1;
+          end
         end
-        if (step_r == READ_WORD_LAST) begin
-          mode_nxt = MODE_IDLE;
-        end
-      end
-      MODE_WRITE: begin
-        if (write_t_word) begin
-          t_addr_nxt = t_addr_r + P_ADDR_W'(1);
-        end
-        if (write_word) begin
-          word_addr_nxt = word_addr_r + P_ADDR_W'(1);
-        end
-        if (i_abort || i_write_stop) begin
-          mode_nxt = MODE_IDLE;
-        end
-      end
-      default: begin
-        word_addr_nxt = word_addr_r + P_ADDR_W'(1);
-        if (step_r == ZERO_LAST) begin
-          mode_nxt = MODE_IDLE;
-          o_zero_done = 1'b1;
-        end
-      end
-    endcase
+      endcase
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -281,8 +289,11 @@ module dhk_keyslot_public
 `ifndef SYNTHESIS
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_read_t_start || i_read_word_start || i_write_start || i_zero_start
-      |-> mode_r == MODE_IDLE);
+      i_read_t_start || i_read_word_start || i_write_start || i_zero_start |-> start_open);
+
+  a_zero_stop_in_zeroize :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_zero_stop |-> mode_r == MODE_ZERO && !i_zero_start);
 
   a_one_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

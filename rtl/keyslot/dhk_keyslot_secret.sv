@@ -10,6 +10,7 @@ module dhk_keyslot_secret
     input logic      i_pass_start,   // stream and refresh one polynomial
     input logic      i_write_start,  // take coefficient beats
     input logic      i_zero_start,   // zeroize one slot
+    input logic      i_zero_stop,    // a zeroize gives way to the start of this cycle
     input slot_t     i_slot,
     input poly_idx_t i_poly,         // first polynomial of a pass or a write
     input poly_idx_t i_last_poly,    // last polynomial of a write
@@ -230,6 +231,11 @@ module dhk_keyslot_secret
   end
 
   // CONTROL
+  // A start during a zeroize is taken as from idle, and the zeroize is abandoned.
+  logic start_open;
+
+  assign start_open = mode_r == MODE_IDLE || (mode_r == MODE_ZERO && i_zero_stop);
+
   always_comb begin
     mode_nxt = mode_r;
     step_nxt = step_r;
@@ -240,48 +246,50 @@ module dhk_keyslot_secret
     o_write_done = 1'b0;
     o_zero_done = 1'b0;
 
-    unique case (mode_r)
-      MODE_IDLE: begin
-        step_nxt  = '0;
-        beats_nxt = '0;
-        if (i_pass_start || i_write_start || i_zero_start) begin
-          slot_nxt = i_slot;
-          poly_nxt = i_poly;
-          last_poly_nxt = i_last_poly;
-        end
-        if (i_pass_start) begin
-          mode_nxt = MODE_PASS;
-        end else if (i_write_start) begin
-          mode_nxt = MODE_WRITE;
-        end else if (i_zero_start) begin
-          mode_nxt = MODE_ZERO;
-        end
+    if (start_open) begin
+      mode_nxt  = MODE_IDLE;
+      step_nxt  = '0;
+      beats_nxt = '0;
+      if (i_pass_start || i_write_start || i_zero_start) begin
+        slot_nxt = i_slot;
+        poly_nxt = i_poly;
+        last_poly_nxt = i_last_poly;
       end
-      MODE_PASS: begin
-        step_nxt = step_r + STEP_W'(1);
-        if (step_r == PASS_LAST) begin
-          mode_nxt = MODE_IDLE;
-        end
+      if (i_pass_start) begin
+        mode_nxt = MODE_PASS;
+      end else if (i_write_start) begin
+        mode_nxt = MODE_WRITE;
+      end else if (i_zero_start) begin
+        mode_nxt = MODE_ZERO;
       end
-      MODE_WRITE: begin
-        if (stage_valid_r) begin
-          beats_nxt = beats_r + 10'd1;
+    end else begin
+      unique case (mode_r)
+        MODE_PASS: begin
+          step_nxt = step_r + STEP_W'(1);
+          if (step_r == PASS_LAST) begin
+            mode_nxt = MODE_IDLE;
+          end
         end
-        if (i_abort) begin
-          mode_nxt = MODE_IDLE;
-        end else if (write_last) begin
-          mode_nxt = MODE_IDLE;
-          o_write_done = 1'b1;
+        MODE_WRITE: begin
+          if (stage_valid_r) begin
+            beats_nxt = beats_r + 10'd1;
+          end
+          if (i_abort) begin
+            mode_nxt = MODE_IDLE;
+          end else if (write_last) begin
+            mode_nxt = MODE_IDLE;
+            o_write_done = 1'b1;
+          end
         end
-      end
-      default: begin
-        step_nxt = step_r + STEP_W'(1);
-        if (step_r == ZERO_LAST) begin
-          mode_nxt = MODE_IDLE;
-          o_zero_done = 1'b1;
+        default: begin
+          step_nxt = step_r + STEP_W'(1);
+          if (step_r == ZERO_LAST) begin
+            mode_nxt = MODE_IDLE;
+            o_zero_done = 1'b1;
+          end
         end
-      end
-    endcase
+      endcase
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -315,7 +323,11 @@ module dhk_keyslot_secret
 `ifndef SYNTHESIS
   a_start_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_pass_start || i_write_start || i_zero_start |-> mode_r == MODE_IDLE);
+      i_pass_start || i_write_start || i_zero_start |-> start_open);
+
+  a_zero_stop_in_zeroize :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_zero_stop |-> mode_r inside {MODE_IDLE, MODE_ZERO} && !i_zero_start);
 
   a_one_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -885,6 +885,40 @@ int main(int argc, char** argv) {
   check_region_zero(bench, 2, "zeroize");
   check_z(bench, 0, keys[0].z, "beside zeroize");
 
+  // A store command during a zeroize takes the store, and the zeroize starts again after it.
+  // After an abort the job runs on to its next barrier, so its reads can meet the zeroize
+  // that the abort started: READ_S while the secret store is being cleared, then READ_T
+  // while the public region is.
+  TB_CHECK(import_key(bench, 3, keys[3], 0), "slot 3 not valid after import");
+  bench.wait_not_busy();
+  bench.clear_streams();
+  bench.top()->i_abort = 1;
+  bench.top()->i_abort_zeroize = 0x8;
+  bench.tick();
+  bench.idle(20);
+  TB_CHECK(bench.top()->o_zeroize_busy, "no zeroize under way before READ_S");
+  bench.command(encode_cmd(KS_READ_S, 0, 0));
+  bench.idle(400);
+  TB_CHECK(bench.top()->o_zeroize_busy, "zeroize did not start again after READ_S");
+  bench.command(encode_cmd(KS_READ_T, 0, 0));
+  bench.wait_not_busy();
+  TB_CHECK(bench.s_beats.size() == 256 && bench.t_beats.size() == 256, "reads during a zeroize gave %zu and %zu beats",
+           bench.s_beats.size(), bench.t_beats.size());
+  {
+    bool values = bench.s_beats.size() == 256 && bench.t_beats.size() == 256;
+    for (size_t n = 0; values && n < 256; ++n) {
+      const CoefSh& beat = bench.s_beats[n].second;
+      uint32_t sum = (uint32_t(beat.share[0]) + beat.share[1] + beat.share[2]) % dhk::Q;
+      values = sum == keys[0].s_hat[0][n] && bench.t_beats[n].second == keys[0].t_hat[0][n];
+    }
+    TB_CHECK(values, "reads during a zeroize differ from the key");
+  }
+  TB_CHECK(bench.top()->o_slot_valid == 0x1, "valid bits %x after reads during a zeroize",
+           bench.top()->o_slot_valid);
+  check_region_zero(bench, 3, "zeroize that gave way to reads");
+  check_s(bench, 0, keys[0], "read during a zeroize");
+  check_public(bench, 0, keys[0], "read during a zeroize");
+
   // KEY GENERATION FILL, shares from the compute streams
   SlotKey generated = make_key(bench.rng(), 2);
   bench.command(encode_cmd(KS_OPEN, 1, 0, generated.pset, 1));
