@@ -42,8 +42,7 @@ as a known issue runs in the suite but does not pass yet.
        ``dhk_seq`` while a job is taken or a sweep is pending.
      - ``top_decaps`` (zero toggles outside ``dhk_host`` over 10,000 idle cycles, then
        a decapsulation) and ``top_host`` (doorbell after more than 10,000 idle
-       cycles). ``top_host`` is a known issue for a later stop in its abort
-       section.
+       cycles).
    * - R3
      - IMPORT over a valid slot failing after s-hat was overwritten (bad ek
        coefficient, abort, RNG or entropy error) left the slot valid with new
@@ -52,15 +51,12 @@ as a known issue runs in the suite but does not pass yet.
      - The target's valid bit is cleared when the job passes its descriptor
        checks, and any ending other than OK leaves the slot zeroized and
        empty.
-     - ``top_import_errors``, a known issue: hash mismatch leaves the slot empty, but
-       an IMPORT ended by DMA_READ or ES_FAILURE leaves its slot valid. Unit
-       test ``keyslot`` covers the unit's own rules. ``top_faults`` cases
-       ``import768-*``, ``keygen768-*``, ``import512-*`` and ``keygen512-*``
-       read every keyslot word before and after each error, abort, soft reset
-       and ``i_rst_n``. Known issues there: ``import768-es_error-load``,
-       ``import768-abort-compute_late``, ``import768-soft_reset-compute_late``
-       and ``import512-abort-compute_late`` leave the target valid with the
-       new key.
+     - ``top_import_errors``: HASH_MISMATCH, EK_MODULUS, DMA_READ and
+       ES_FAILURE each leave the slot empty. Unit test ``keyslot`` covers the
+       unit's own rules, a discard with no load open included. ``top_faults``
+       cases ``import768-*``, ``keygen768-*``, ``import512-*`` and
+       ``keygen512-*`` read every keyslot word before and after each error,
+       abort, soft reset and ``i_rst_n``.
    * - R4
      - A descriptor fetch error left queued jobs without records and secrets
        in the banks. Soft reset after a record write error retried the

@@ -152,8 +152,8 @@ matching Verilator test.
 * dhk_host: ``i_desc_valid`` only for an outstanding fetch, ``i_comp_done`` only for an
   outstanding record, ``i_job_done`` only for a running job (a control done ends it too),
   ``i_ctrl_done`` only while ``o_ctrl_valid``. Software writes COMP_HEAD only forward and
-  not past COMP_COUNT, and writes DESC_BASE, DESC_SIZE, COMP_BASE or COMP_SIZE only with
-  both rings drained (DESC_TAIL equal to DESC_HEAD and COMP_HEAD equal to COMP_COUNT).
+  not past COMP_COUNT. Writes to DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE are free,
+  because the unit ignores them while the rings are in use.
 * dhk_dma: memory answers in order with RLAST on the last beat, a read beat or write
   response never in the cycle of its own address or last data beat. Only LOAD, WRITE,
   STORE_K and ABORT are issued, one at a time from the cycle after ``o_done``, ABORT at
@@ -162,9 +162,10 @@ matching Verilator test.
   descriptor and record size. The buffer macro returns arbitrary data
   (``dv/formal/stub``).
 * dhk_dma_fifo: no push into a full FIFO without a pop, no pop from an empty one.
-* dhk_keyslot: commands only after the sweep and only while ``o_busy`` is low, IMPORT and
-  OPEN only with no slot open, fills only into the slot opened by OPEN, COMMIT and DISCARD
-  only with a slot open, KEY_OUT only with no offer, one hash result per IMPORT,
+* dhk_keyslot: commands only after the sweep and only while ``o_busy`` is low, OPEN only
+  with no slot open, IMPORT only with no slot open or after the OPEN of its own slot,
+  fills only into the slot opened by OPEN, COMMIT only with a slot open, DISCARD of the
+  open slot or with none open, KEY_OUT only with no offer, one hash result per IMPORT,
   ``i_key_valid`` only while idle, aborts only after the sweep. The store macros return
   arbitrary data.
 * RAM wrappers: addresses below DEPTH, and no read and write of the same address in one

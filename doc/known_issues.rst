@@ -14,15 +14,6 @@ Failing tests and proofs
   u-hat, r-hat and the per-coefficient lane results are not visible at a named
   boundary (they stay inside the polynomial banks and ``dhk_pams``). K, the
   latency and the fresh-bit figures in that test pass.
-* ``top_import_errors`` stops at the ``dhk_keyslot_public`` assertion
-  ``a_coef_canonical`` when a dk carries an ek coefficient at or above q,
-  because the coefficient reaches the public store before EK_MODULUS ends the
-  job. With the stop lifted, an IMPORT ended by DMA_READ or ES_FAILURE leaves
-  its target slot valid, which breaks the rule of review row R3.
-* ``top_host`` stops at the ``dhk_poly`` assertion ``a_stream_on_time`` in its
-  abort section. The abort bookkeeping bugs it first found in ``dhk_host``
-  (a job accepted after an abort, and the retire distance not wrapping) are
-  fixed, and the bounded task ``run`` of ``host_abort.sby`` passes.
 * ``top_keybus`` finds KEYGEN drawing each seed as its own share-grouped run
   of entropy words, as ``dhk_seq`` does, where the interface specification
   groups d and z together, so the ek of KEYGEN differs from the model's for
@@ -74,14 +65,28 @@ Design weaknesses
   ``dhk_rng`` clock is held open in allocation cycles, the ``dhk_keyslot``
   clock is held one cycle longer after word reads and opened on every K beat.
   The enable counts of ``dhk_seq`` therefore understate those two units.
-* ``i_es_error`` passes a two-flop synchronizer, so an error is seen two
-  cycles late and a word can still be taken in those cycles, where the
-  interface specification says no word is taken in the cycle of an error.
+* ``dhk_top`` still passes ``i_es_error`` through a two-flop synchronizer, so
+  an error reaches ``dhk_rng`` two cycles late and a word can still be taken
+  in those cycles. The interface specification makes the port synchronous
+  with no word taken in the cycle of an error, and ``dhk_rng`` follows it
+  (unit test ``rng``). The synchronizer has to go for the engine to follow it.
+* The IMPORT program of ``dhk_seq`` issues KS_IMPORT after the first load and
+  the reseed, so STATUS.SLOT_VALID of the target reads 1 until then, where the
+  interface specification clears it as the load phase starts. A failure in
+  that window still leaves the slot zeroized and empty, because the clear
+  program's KS_DISCARD zeroizes the named slot with or without a load open.
+  ``dhk_keyslot`` accepts KS_IMPORT after a KS_OPEN of the same slot, so a
+  KS_OPEN at the start of the IMPORT program, as KEYGEN has, would close the
+  gap.
+* The clock enable of ``dhk_keyslot`` (the ``dhk_seq`` enable widened by
+  ``dhk_top_keyslot_enable``) does not include the abort pulse ``o_ks_abort``.
+  An abort that arrives while the keyslot clock is gated is never seen by the
+  unit, so the slots of its zeroize mask keep their keys. A DECAPS aborted at
+  steps of 450 cycles with a mask, in a probe outside the suite, had the
+  masked slot zeroized only where the keyslot happened to be clocked.
+  ``top_host`` aborts while the keyslot is clocked, so it does not show this.
 * A stop on error waits for the next step with no open stream pair, which
   during decryption can be up to the end of J, about 2,500 cycles.
-* Software must change DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE only with
-  both rings drained. The formal proof of ``dhk_host`` assumes this, and the
-  interface specification does not yet state it.
 * The XOF_LIMIT path is reached only by a test build with a lowered acceptance
   bound (parameter ``ACCEPT_BOUND``), and RNG_UNDERFLOW only by a test build
   that rejects every chunk (define ``DHK_RNG_TEST_REJECT``). Both hooks default

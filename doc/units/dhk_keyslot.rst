@@ -147,7 +147,8 @@ KS_FILL_RHO  6    region              Takes 8 rho words on i_word
 KS_FILL_HEK  7    region              Takes 8 H(ek) words on i_word
 KS_FILL_Z    8    region              Takes 8 shared z words on i_word_sh
 KS_COMMIT    9                        Ends an IMPORT or key generation
-KS_DISCARD   10                       Ends it with an error, and zeroizes the slot
+KS_DISCARD   10   region              Zeroizes the slot, and ends an open load with
+                                      an error
 KS_ZEROIZE   11   region              Zeroizes the slot
 KS_READ_S    12   region, poly        Streams s-hat_j and refreshes it in place
 KS_READ_Z    13   region              Streams z and refreshes it in place
@@ -162,27 +163,42 @@ A load (IMPORT, LOAD_EK and the FILL commands) ends with one o_load_done pulse o
 three cycles after its last beat, and only one load runs at a time. The beats of an
 IMPORT go to the store that their position in the dk names, so the coefficient and word
 ports must never carry a beat in the same cycle. A command for a store must not be
-issued while that store is busy with an earlier command (see Timing) or while a zeroize
-runs. Assertions check both rules, and that no command arrives during the sweep.
+issued while that store is busy with an earlier command (see Timing). Assertions check
+this rule, and that no command arrives during the sweep. A command may arrive while a
+zeroize runs, as described under Slot state.
 
 Slot state
 ----------
 
-IMPORT and OPEN clear the target's valid bit in the cycle after the command. COMMIT
-sets it, and stores the parameter set and the policy (ORed with i_kb_lock), only when
-the load has finished and, for IMPORT, exactly one hash result arrived with
-i_hash_equal set. Any other ending zeroizes the target and leaves it empty. Such endings
-are DISCARD, a COMMIT that fails these conditions, and i_abort while the target is
-open. A slot that has not been opened is changed only by ZEROIZE or by
+IMPORT and OPEN clear the target's valid bit in the cycle after the command. An IMPORT
+may follow an OPEN of the same slot, so a job can clear the valid bit before its first
+load and still take the dk stream later. COMMIT sets it, and stores the parameter set
+and the policy (ORed with i_kb_lock), only when the load has finished and, for IMPORT,
+exactly one hash result arrived with i_hash_equal set. Any other ending zeroizes the
+target and leaves it empty. Such endings are DISCARD, a COMMIT that fails these
+conditions, and i_abort while the target is open.
+
+DISCARD zeroizes the slot it names whether or not a load is open. The sequencer sends it
+from the clear program of every IMPORT or KEYGEN that ends other than OK, and an IMPORT
+can fail in its first load or in the reseed, before KS_IMPORT has reached the unit.
+Apart from that, a slot that has not been opened is changed only by ZEROIZE or by
 i_abort_zeroize, so a job refused by its descriptor checks or aborted while queued
-leaves it as it was. A command that arrives in the same cycle as i_abort is dropped,
-so an IMPORT or OPEN issued in that cycle leaves its slot unchanged.
+leaves it as it was. A command other than a read that arrives in the same cycle as
+i_abort is dropped, so an IMPORT or OPEN issued in that cycle leaves its slot unchanged.
+A read in that cycle is taken, for the reason given under Masking and refresh.
 
 A zeroize clears the slot's valid bit, parameter set and policy in the cycle after the
 request, then writes zero to its secret words, its public region and its z flops. It
-waits until every store is idle, so a READ_S pass that i_abort interrupts finishes
+waits until every store is idle, so a read that was running at an i_abort finishes
 first. o_zeroize_busy is low again 362 cycles after a KS_ZEROIZE command when no other
 zeroize is pending. The host must hold the next job while o_zeroize_busy is high.
+
+A zeroize gives way to a command that needs any of the three stores. The command takes
+its store in its usual cycle, the region goes back to pending, and the zeroize
+starts again from its first word once every store is idle. An abort starts the zeroize
+of its mask at once, but the job runs on to its next barrier, so its reads can arrive
+while that zeroize runs. The slot's valid bit stays clear and o_zeroize_busy stays high
+throughout, and a_zeroize_gives_way checks the hand-over.
 
 After i_rst_n every slot is empty, and the sweep zeroizes the five regions one after
 the other and clears K. o_sweep_done is set by the 1,805th rising edge with i_rst_n
@@ -250,10 +266,11 @@ The pipeline keeps the transition rule as follows:
 Assertions check the zero write before each refreshed write, the zero RAM output after
 a pass and a zeroize, and the zero z word before each write-back.
 
-An i_abort during READ_S or READ_Z does not stop the pass. The rest of it runs with the
-randomness forced to zero, which writes the old shares back, and its valid is low from
-the cycle after the abort, so the slot keeps a complete sharing. READ_T, READ_RHO and
-READ_HEK stop at once, also with valid low from the cycle after the abort.
+An i_abort does not stop a read. Every read stream runs to its end with its refresh and
+its usual timing, because its consumer in dhk_poly, dhk_xof or dhk_mkeccak was commanded
+beside it, and the sequencer keeps running the job, randomness windows included, up to
+the next barrier. A stream cut short would leave that consumer taking coefficients that
+never come. An abort ends a load, withdraws a key-bus offer and clears K.
 
 Shared secret
 -------------
@@ -293,10 +310,14 @@ is ``dhk::sha3_256`` of the encoded ek. The testbench checks:
   the value stays, over two passes,
 - z, t-hat, rho and H(ek) read back, and three stores streaming at once,
 - the valid-bit rules after a hash mismatch, a commit without a hash result, a commit in
-  mid-load, an abort in mid-load, an IMPORT in the cycle of an abort, a discard, an
-  abort with and without a zeroize mask, a ZEROIZE, and an IMPORT under the lock,
-- that READ_S, READ_Z and READ_T streams stop at an abort, and that s-hat and z are
-  intact after it,
+  mid-load, an abort in mid-load, an IMPORT in the cycle of an abort, a discard in
+  mid-load, a discard with no load open, an IMPORT after the OPEN of its slot, an abort
+  with and without a zeroize mask, a ZEROIZE, and an IMPORT under the lock,
+- that READ_S, READ_Z and READ_T streams run to their end through an abort with the
+  key's values, that a READ_RHO issued in the cycle of an abort runs in full, and that
+  s-hat and z are intact after it,
+- a READ_S and then a READ_T during the zeroize of an abort mask, each with the key's
+  values, and the masked region zero at the end,
 - key generation fill, and the scratch region,
 - K under the memory policy, and that the unmask output is zero in every other cycle of
   the run,
