@@ -37,6 +37,7 @@ struct CaseBook {
   std::set<std::string> reported;
   int failed = 0;
   int frame_failures = 0;
+  long case_errors = 0;  // RTL assertion failures charged to cases
   std::function<long()> assertion_errors;
 };
 
@@ -80,6 +81,7 @@ inline void end_case() {
   CaseBook& book = cases();
   if (!book.open) return;
   long errors = assertion_errors() - book.errors_at_open;
+  book.case_errors += errors;
   bool passed = failures() == book.failures_at_open && errors == 0;
   if (errors != 0) std::printf("%s:%s: %ld RTL assertion failures\n", book.test.c_str(), book.current.c_str(), errors);
   std::printf("%s %s:%s\n", passed ? "PASS" : "FAIL", book.test.c_str(), book.current.c_str());
@@ -104,9 +106,11 @@ inline void begin_case(const std::string& test, const std::string& name) {
 inline int finish(const char* name, long checks) {
   write_coverage();
   CaseBook& book = cases();
+  end_case();
+  long stray_errors = assertion_errors() - book.case_errors;
+  if (stray_errors != 0) std::printf("%s: %ld RTL assertion failures outside every case\n", name, stray_errors);
   if (!book.test.empty()) {
-    end_case();
-    if (book.frame_failures != 0) {
+    if (book.frame_failures != 0 || stray_errors != 0) {
       std::printf("FAIL %s:frame\n", book.test.c_str());
       ++book.failed;
     }
@@ -121,7 +125,7 @@ inline int finish(const char* name, long checks) {
     std::printf("%s: no checks ran\nFAIL\n", name);
     return 1;
   }
-  if (failures() != 0 || book.failed != 0) {
+  if (failures() != 0 || book.failed != 0 || stray_errors != 0) {
     std::printf("%s: %d of %ld checks failed, %d cases failed\nFAIL\n", name, failures(), checks, book.failed);
     return 1;
   }
