@@ -16,7 +16,7 @@ CXXFLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/common
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Werror-USERFATAL -Wno-lint -Wno-style -O3 -f $(CURDIR)/rtl/lint/waivers.f
 
-.PHONY: all ci lint elab test formal mutants clean
+.PHONY: all ci lint elab test formal mutants seq-rom clean
 all: lint elab test
 
 # The test count closes the output, so the tests run last.
@@ -25,8 +25,29 @@ ci:
 	$(MAKE) mutants
 	$(MAKE) test
 
+# MICROCODE
+# The sequencer table is generated from its program listing and the latencies in the unit
+# packages. Lint fails while the committed table differs from a fresh run of the generator.
+SEQ_ROM := rtl/seq/dhk_seq_rom_pkg.sv
+SEQ_ROM_GEN := rtl/seq/dhk_seq_rom_gen.py
+SEQ_ROM_SRC := $(SEQ_ROM_GEN) rtl/pkg/dhk_pkg.sv $(wildcard rtl/*/dhk_*_pkg.sv)
+
+$(BUILD)/seq_rom/dhk_seq_rom_pkg.sv: $(filter-out $(SEQ_ROM),$(SEQ_ROM_SRC))
+	@mkdir -p $(dir $@)
+	python3 $(SEQ_ROM_GEN) $@
+	verible-verilog-format --inplace $@
+
+seq-rom: $(BUILD)/seq_rom/dhk_seq_rom_pkg.sv
+	cp $< $(SEQ_ROM)
+
+$(BUILD)/lint/seq_rom.ok: $(BUILD)/seq_rom/dhk_seq_rom_pkg.sv $(SEQ_ROM)
+	@mkdir -p $(dir $@)
+	@diff -q $(SEQ_ROM) $< > /dev/null || { \
+		echo "$(SEQ_ROM) differs from the output of $(SEQ_ROM_GEN), run make seq-rom"; exit 1; }
+	@touch $@
+
 # LINT
-lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILDS)))
+lint: $(BUILD)/lint/seq_rom.ok $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(BUILDS)))
 $(BUILD)/lint/%.ok: rtl/filelists/%.f $(RTL_SRC)
 	@mkdir -p $(dir $@)
 	verilator --lint-only -Wall -f rtl/lint/waivers.f -f $< --top-module $*
