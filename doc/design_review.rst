@@ -141,9 +141,9 @@ as a known issue runs in the suite but does not pass yet.
      - All share-0 words first, one discarded word, all share-1 words, one
        discarded word, all share-2 words, each group loaded straight into its
        own domain's registers.
-     - Unit test ``rng`` (seed words in share-group order). ``top_keybus`` is a known
-       issue because KEYGEN's entropy order in ``dhk_seq`` differs from the
-       specification.
+     - Unit test ``rng`` (seed words in share-group order) and ``top_keybus``
+       (KEYGEN ek against the model for the same entropy words, d and z taken
+       in one pair draw).
    * - S2
      - An unmask point whose enable acted after the combining logic still
        summed the shares of every value passing by, such as w in DECAPS,

@@ -23,10 +23,6 @@ Failing tests and proofs
   abort section. The abort bookkeeping bugs it first found in ``dhk_host``
   (a job accepted after an abort, and the retire distance not wrapping) are
   fixed, and the bounded task ``run`` of ``host_abort.sby`` passes.
-* ``top_keybus`` finds KEYGEN drawing each seed as its own share-grouped run
-  of entropy words, as ``dhk_seq`` does, where the interface specification
-  groups d and z together, so the ek of KEYGEN differs from the model's for
-  the same entropy words.
 * ``formal/host_abort`` task ``wrap``: the abc pdr proof that every descriptor
   taken before an abort completes as ABORTED does not finish within its 240 s
   limit. The bounded task ``run`` passes.

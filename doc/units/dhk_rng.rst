@@ -63,6 +63,7 @@ o_res              out    coef_t [2:0]            Residues below q, lane 0 first
 o_res_cbd          out    coef_t [17:0]           Residues below q for dhk_cbd
 o_seed_valid       out    logic                   One-cycle pulse when a secret seed is complete
 o_seed             out    key_sh_t                Secret seed, share i in domain i
+o_seed_second      out    key_sh_t                Second seed of a pair draw (z), share i in domain i
 =================  =====  ======================  ===========================================
 
 The allocation must be zero while o_busy is high, and its total width, with the CBD chunks
@@ -83,10 +84,12 @@ RNG_RESEED  Takes 10 entropy words. Word w fills bits 32w to 32w + 31 of a 320-b
             instances load on the last word, warm up for 3 cycles and fill the residue
             buffers for 44 cycles. Clears both buffers, o_rng_underflow and
             o_es_failure.
-RNG_SECRET  Takes 26 entropy words for one 256-bit seed (d, z or m): eight words of share 0,
+RNG_SECRET  Takes 26 entropy words for one 256-bit seed (m): eight words of share 0,
             one discarded word, eight of share 1, one discarded, eight of share 2. Word j
             of a group is bits 32j to 32j + 31 of its share. Each word is written from the
-            entropy bus straight into its domain's register.
+            entropy bus straight into its domain's register. With pair set (KEYGEN) it
+            takes 50 words for two seeds, and each group holds 16 words, share s of d
+            (to o_seed) and then share s of z (to o_seed_second).
 RNG_CLEAR   Zeroes the seed shares, the consumer registers, the residue lanes and
             o_res_cbd in one cycle.
 ==========  ==============================================================================
@@ -94,8 +97,8 @@ RNG_CLEAR   Zeroes the seed shares, the consumer registers, the residue lanes an
 The discarded words keep the entropy bus and its fan-out from carrying the last word of one
 share and the first word of the next in consecutive transfers. If i_es_error is high with
 an offered word, the command ends at once with o_done and o_es_failure, and a secret draw
-clears all three seed shares. The seed stays on o_seed until the next RNG_SECRET or
-RNG_CLEAR.
+clears the seed shares. The seeds stay on o_seed and o_seed_second until the next
+RNG_SECRET or RNG_CLEAR.
 
 Residue sampler
 ---------------

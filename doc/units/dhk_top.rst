@@ -88,7 +88,7 @@ dhk_top_lane_feed          Passes the 256 coefficients of one POLY_STORE to the 
                            comparison row), or dhk_keyslot (KS_FILL_S, KS_FILL_T)
 dhk_top_keygen_words       Key generation words: rho from o_rho of G to dhk_xof and
                            dhk_dma (64-bit) and to dhk_keyslot (32-bit), H(ek) and the z
-                           shares of the entropy seed to dhk_keyslot, in cycles 1 to 8
+                           shares (o_seed_second of dhk_rng) to dhk_keyslot, in cycles 1 to 8
                            after the KS_FILL command
 dhk_top_key_take           Holds K-bar (J) and K' (G) shares for the selection, from the
                            o_done cycle of each permutation until PAMS_OP_CLEAR

@@ -29,7 +29,8 @@ module dhk_rng
     output coef_t       [  CBD_RESIDUES-1:0] o_res_cbd,
     // Secret seed
     output logic                             o_seed_valid,
-    output key_sh_t                          o_seed
+    output key_sh_t                          o_seed,
+    output key_sh_t                          o_seed_second
 );
 
   typedef enum logic [2:0] {
@@ -39,6 +40,8 @@ module dhk_rng
     ST_FILL,
     ST_SECRET
   } state_e;
+
+  localparam int unsigned GROUP_WORD_W = 5;
 
   typedef logic [OFFSET_W-1:0] offset_t;
   typedef logic [BUFFER_COUNT_W-1:0] count_t;
@@ -58,6 +61,7 @@ module dhk_rng
   logic underflow_nxt;
   logic seed_valid_r;
   logic seed_valid_nxt;
+  logic pair_r;  // SECRET of two seeds
 
   logic cmd_accept;
   logic es_take;
@@ -65,6 +69,7 @@ module dhk_rng
   logic load;
   logic idle;
   logic fill;
+  logic [WORD_COUNT_W-1:0] secret_last;
 
   assign idle = (state_r == ST_IDLE);
   assign fill = (state_r == ST_FILL);
@@ -75,6 +80,7 @@ module dhk_rng
   assign reseed_last = (state_r == ST_RESEED) && es_take && !i_es_error &&
       (word_r == WORD_COUNT_W'(RESEED_WORDS - 1));
   assign load = reseed_last;
+  assign secret_last = pair_r ? WORD_COUNT_W'(PAIR_WORDS - 1) : WORD_COUNT_W'(SECRET_WORDS - 1);
 
   always_comb begin
     state_nxt = state_r;
@@ -111,7 +117,7 @@ module dhk_rng
             done_nxt = 1'b1;
           end else if (reseed_last) begin
             state_nxt = ST_WARMUP;
-          end else if (state_r == ST_SECRET && word_r == WORD_COUNT_W'(SECRET_WORDS - 1)) begin
+          end else if (state_r == ST_SECRET && word_r == secret_last) begin
             state_nxt = ST_IDLE;
             seed_valid_nxt = 1'b1;
             done_nxt = 1'b1;
@@ -183,42 +189,62 @@ module dhk_rng
   // SECRET SEED SHARES
   // Each share group is written straight from the entropy bus into its own domain, with a
   // discarded word between groups so that the bus never carries two shares back to back.
-  key_sh_t seed_r;
-  logic [1:0] seed_share;
-  logic [WORD_COUNT_W-1:0] seed_word;
+  // A pair group holds share s of the first seed in words 0 to 7 and of the second in
+  // words 8 to 15.
+  logic [1:0] group_r;
+  logic [GROUP_WORD_W-1:0] group_word_r;
+  logic [GROUP_WORD_W-1:0] group_end;  // index of the discarded word
+  logic seed_take;
   logic seed_keep;
+  logic seed_clear;
+  key_sh_t seed_r;
+  key_sh_t seed_second_r;
 
-  always_comb begin
-    seed_share = 2'd0;
-    seed_word  = word_r;
-    seed_keep  = 1'b1;
-    if (word_r >= WORD_COUNT_W'(2 * (SEED_WORDS + 1))) begin
-      seed_share = 2'd2;
-      seed_word  = word_r - WORD_COUNT_W'(2 * (SEED_WORDS + 1));
-    end else if (word_r >= WORD_COUNT_W'(SEED_WORDS + 1)) begin
-      seed_share = 2'd1;
-      seed_word  = word_r - WORD_COUNT_W'(SEED_WORDS + 1);
-    end
-    if (seed_word == WORD_COUNT_W'(SEED_WORDS)) begin
-      seed_keep = 1'b0;
+  assign group_end = pair_r ? GROUP_WORD_W'(2 * SEED_WORDS) : GROUP_WORD_W'(SEED_WORDS);
+  assign seed_take = state_r == ST_SECRET && es_take && !i_es_error;
+  assign seed_keep = group_word_r != group_end;
+  assign seed_clear = (cmd_accept && i_cmd.op != RNG_RESEED) ||
+      (state_r == ST_SECRET && es_take && i_es_error);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pair_r <= 1'b0;
+      group_r <= '0;
+      group_word_r <= '0;
+    end else if (cmd_accept) begin
+      pair_r <= i_cmd.op == RNG_SECRET && i_cmd.pair;
+      group_r <= '0;
+      group_word_r <= '0;
+    end else if (seed_take && !seed_keep) begin
+      group_r <= group_r + 1'b1;
+      group_word_r <= '0;
+    end else if (seed_take) begin
+      group_word_r <= group_word_r + 1'b1;
     end
   end
 
   for (genvar s = 0; s < SHARES; s++) begin : g_seed_share
+    logic share_take;
+
+    assign share_take = seed_take && seed_keep && group_r == 2'(s);
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         seed_r[s] <= '0;
-      end else if (cmd_accept && i_cmd.op != RNG_RESEED) begin
+        seed_second_r[s] <= '0;
+      end else if (seed_clear) begin
         seed_r[s] <= '0;
-      end else if (state_r == ST_SECRET && es_take && i_es_error) begin
-        seed_r[s] <= '0;
-      end else if (state_r == ST_SECRET && es_take && seed_keep && seed_share == 2'(s)) begin
-        seed_r[s][ES_W*seed_word[2:0]+:ES_W] <= i_es_data;
+        seed_second_r[s] <= '0;
+      end else if (share_take && !group_word_r[3]) begin
+        seed_r[s][ES_W*group_word_r[2:0]+:ES_W] <= i_es_data;
+      end else if (share_take) begin
+        seed_second_r[s][ES_W*group_word_r[2:0]+:ES_W] <= i_es_data;
       end
     end
   end
 
   assign o_seed = seed_r;
+  assign o_seed_second = seed_second_r;
 
   // ALLOCATION
   // Consumers take consecutive keystream bits in a fixed order, the masked Keccak first, so
@@ -721,6 +747,8 @@ module dhk_rng
   a_cbd_without_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cbd_chunk_draw |-> !(idle && (i_alloc.pams || i_alloc.decode || i_alloc.residues != 2'd0)));
+  a_group_word_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_word_r <= group_end);
   a_es_ready_only_drawing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_es_ready |-> state_r == ST_RESEED || state_r == ST_SECRET);

@@ -20,7 +20,8 @@ package dhk_rng_pkg;
   localparam int unsigned RESEED_W = RESEED_WORDS * ES_W;
   localparam int unsigned SEED_WORDS = 256 / ES_W;  // 8 words a share
   localparam int unsigned SECRET_WORDS = SHARES * SEED_WORDS + SHARES - 1;  // 26, two discarded
-  localparam int unsigned WORD_COUNT_W = 5;
+  localparam int unsigned PAIR_WORDS = SHARES * 2 * SEED_WORDS + SHARES - 1;  // 50, d and z
+  localparam int unsigned WORD_COUNT_W = 6;
 
   // RESIDUE SAMPLER
   // Four chunks a cycle give 3.25 residues against at most three drawn. The buffer depth and
@@ -48,10 +49,15 @@ package dhk_rng_pkg;
 
   typedef enum logic [1:0] {
     RNG_RESEED = 2'd1,  // seed both instances, warm up, fill the residue buffer
-    RNG_SECRET = 2'd2,  // draw a 256-bit secret seed in three shares
+    RNG_SECRET = 2'd2,  // draw one or two 256-bit secret seeds in three shares
     RNG_CLEAR  = 2'd3   // zero the seed shares and the consumer registers
   } rng_op_e;
 
-  typedef struct packed {rng_op_e op;} rng_cmd_t;
+  // A SECRET with pair set takes two seeds a share group, the first to o_seed and the second
+  // to o_seed_second, as KEYGEN takes d and z.
+  typedef struct packed {
+    logic    pair;
+    rng_op_e op;
+  } rng_cmd_t;
 
 endpackage

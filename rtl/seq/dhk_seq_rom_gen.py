@@ -395,13 +395,13 @@ def keygen(pset):
     k = p["k"]
     prog = Program("KEYGEN", pset)
 
-    # Open the slot, reseed, draw d
+    # Open the slot, reseed, then d and z in one draw, share group by share group
     prog.segment("PHASE_LOAD")
     prog.at(0, "keyslot", KS_FREE["OPEN"], op="KS_OPEN")
     prog.at(1, "rng", 0, op="RNG_RESEED")
     prog.wait("WAIT_RNG")
     prog.segment("PHASE_LOAD")
-    prog.at(0, "rng", 0, op="RNG_SECRET")
+    prog.at(0, "rng", 0, op="RNG_SECRET", pair=1)
     prog.wait("WAIT_RNG")
 
     # G(d || k) gives rho, unmasked for one cycle, and sigma for the PRF
@@ -476,12 +476,9 @@ def keygen(pset):
     prog.at(hash_done + 1, "keyslot", 0, op="KS_FILL_HEK", links=["hash"])
     prog.end_at(max(hash_done + 1 + KS_FILL_WORDS_DONE + 1, t + POLY_LATENCY["CLEAR"]))
 
-    # ek to memory, then z from the entropy source into the keyslot, and the commit
+    # ek to memory, then z into the keyslot, and the commit
     prog.segment("PHASE_OUTPUT")
     dma_wait(prog, "DMA_WRITE", "PART_EK", "ADDR_OUT")
-    prog.segment("PHASE_OUTPUT")
-    prog.at(0, "rng", 0, op="RNG_SECRET")
-    prog.wait("WAIT_RNG")
     prog.segment("PHASE_OUTPUT")
     prog.at(0, "keyslot", 0, op="KS_FILL_Z")
     prog.draw(0, SEED_WORDS_32, keyslot=1)
@@ -767,7 +764,7 @@ MK_FIELDS = [("op", "MK_CLEAR"), ("keygen", 1), ("unmask_rho", 1), ("eta3", 1), 
              ("lane_gap", 5)]
 XOF_FIELDS = [("op", "XOF_RHO"), ("row", 2), ("column", 2), ("buffer", 1), ("drain", 1)]
 KS_FIELDS = [("op", "KS_NOP"), ("scratch", 1), ("poly", 2)]
-RNG_FIELDS = [("op", "RNG_CLEAR")]
+RNG_FIELDS = [("op", "RNG_CLEAR"), ("pair", 1)]
 CBD_FIELDS = [("op", "CBD_SAMPLE"), ("eta3", 1)]
 PAMS_FIELDS = [("op", "PAMS_OP_CLEAR"), ("d", 4)]
 DECODE_FIELDS = [("op", "DECODE_OP_CLEAR")]

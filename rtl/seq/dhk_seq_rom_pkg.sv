@@ -13,7 +13,7 @@ package dhk_seq_rom_pkg;
   import dhk_decode_pkg::*;
   import dhk_seq_pkg::*;
 
-  localparam int unsigned STEPS = 1053;
+  localparam int unsigned STEPS = 1050;
   localparam int unsigned STEP_ADDR_W = 11;
   typedef logic [STEP_ADDR_W-1:0] step_addr_t;
 
@@ -30,8 +30,8 @@ package dhk_seq_rom_pkg;
   localparam step_addr_t START_ENCAPS_768 = 11'd555;
   localparam step_addr_t START_ENCAPS_1024 = 11'd656;
   localparam step_addr_t START_KEYGEN_512 = 11'd790;
-  localparam step_addr_t START_KEYGEN_768 = 11'd851;
-  localparam step_addr_t START_KEYGEN_1024 = 11'd936;
+  localparam step_addr_t START_KEYGEN_768 = 11'd850;
+  localparam step_addr_t START_KEYGEN_1024 = 11'd934;
 
   function automatic step_addr_t program_start(program_e prog, pset_e pset);
     program_start = START_CLEAR_512;
@@ -103,7 +103,7 @@ package dhk_seq_rom_pkg;
             nonce: 8'd0,
             lane_gap: 5'd0
         };
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd1: begin
         step_at.last = 1'b0;
@@ -154,7 +154,7 @@ package dhk_seq_rom_pkg;
             nonce: 8'd0,
             lane_gap: 5'd0
         };
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd3: begin
         step_at.last = 1'b1;
@@ -187,7 +187,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd6: begin
         step_at.last = 1'b0;
@@ -573,7 +573,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end
       11'd27: begin
@@ -585,7 +585,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd28: begin
         step_at.last = 1'b0;
@@ -1071,7 +1071,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end
       11'd54: begin
@@ -1083,7 +1083,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd55: begin
         step_at.last = 1'b0;
@@ -1669,7 +1669,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end
       11'd86: begin
@@ -1681,7 +1681,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd87: begin
         step_at.last = 1'b0;
@@ -3392,7 +3392,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b001000100;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0};
         step_at.pams = '{op: PAMS_OP_CLEAR, d: 4'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd180: begin
         step_at.last = 1'b1;
@@ -3423,7 +3423,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd182: begin
         step_at.last = 1'b0;
@@ -5737,7 +5737,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b001000100;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0};
         step_at.pams = '{op: PAMS_OP_CLEAR, d: 4'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd310: begin
         step_at.last = 1'b1;
@@ -5768,7 +5768,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd312: begin
         step_at.last = 1'b0;
@@ -8783,7 +8783,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b001000100;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0};
         step_at.pams = '{op: PAMS_OP_CLEAR, d: 4'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd480: begin
         step_at.last = 1'b1;
@@ -8814,7 +8814,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd482: begin
         step_at.last = 1'b0;
@@ -8855,7 +8855,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_SECRET};
+        step_at.rng = '{op: RNG_SECRET, pair: 1'd0};
       end
       11'd485: begin
         step_at.last = 1'b0;
@@ -10113,7 +10113,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd554: begin
         step_at.last = 1'b1;
@@ -10144,7 +10144,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd556: begin
         step_at.last = 1'b0;
@@ -10185,7 +10185,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_SECRET};
+        step_at.rng = '{op: RNG_SECRET, pair: 1'd0};
       end
       11'd559: begin
         step_at.last = 1'b0;
@@ -11908,7 +11908,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd655: begin
         step_at.last = 1'b1;
@@ -11939,7 +11939,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd657: begin
         step_at.last = 1'b0;
@@ -11980,7 +11980,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_SECRET};
+        step_at.rng = '{op: RNG_SECRET, pair: 1'd0};
       end
       11'd660: begin
         step_at.last = 1'b0;
@@ -14276,7 +14276,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd789: begin
         step_at.last = 1'b1;
@@ -14318,7 +14318,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd792: begin
         step_at.last = 1'b0;
@@ -14329,7 +14329,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_SECRET};
+        step_at.rng = '{op: RNG_SECRET, pair: 1'd1};
       end
       11'd793: begin
         step_at.last = 1'b0;
@@ -15381,17 +15381,6 @@ package dhk_seq_rom_pkg;
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
-        step_at.wait_on = WAIT_RNG;
-        step_at.delay = 13'd1;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001000000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_SECRET};
-      end
-      11'd849: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
-        step_at.phase = PHASE_OUTPUT;
         step_at.wait_on = WAIT_KEYSLOT;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
@@ -15412,7 +15401,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd850: begin
+      11'd849: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -15421,10 +15410,10 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end
-      11'd851: begin
+      11'd850: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -15435,6 +15424,17 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
+      11'd851: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b1;
+        step_at.phase = PHASE_LOAD;
+        step_at.wait_on = WAIT_RNG;
+        step_at.delay = 13'd1;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b001000000;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
+      end
       11'd852: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
@@ -15444,20 +15444,9 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
+        step_at.rng = '{op: RNG_SECRET, pair: 1'd1};
       end
       11'd853: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
-        step_at.phase = PHASE_LOAD;
-        step_at.wait_on = WAIT_RNG;
-        step_at.delay = 13'd1;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001000000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_SECRET};
-      end
-      11'd854: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15475,7 +15464,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd855: begin
+      11'd854: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15493,7 +15482,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd856: begin
+      11'd855: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15515,7 +15504,7 @@ package dhk_seq_rom_pkg;
         step_at.xof = '{op: XOF_RHO, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
         step_at.keyslot = '{op: KS_FILL_RHO, scratch: 1'd0, poly: 2'd0};
       end
-      11'd857: begin
+      11'd856: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15526,7 +15515,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd858: begin
+      11'd857: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15549,7 +15538,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd859: begin
+      11'd858: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15569,7 +15558,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd860: begin
+      11'd859: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15589,7 +15578,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd861: begin
+      11'd860: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15607,7 +15596,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd862: begin
+      11'd861: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15628,7 +15617,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd0};
       end
-      11'd863: begin
+      11'd862: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15651,7 +15640,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd864: begin
+      11'd863: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15662,7 +15651,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd865: begin
+      11'd864: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15685,7 +15674,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd866: begin
+      11'd865: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15705,7 +15694,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd867: begin
+      11'd866: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15725,7 +15714,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd868: begin
+      11'd867: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15743,7 +15732,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd869: begin
+      11'd868: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15764,7 +15753,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd1};
       end
-      11'd870: begin
+      11'd869: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15787,7 +15776,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd871: begin
+      11'd870: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15798,7 +15787,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd872: begin
+      11'd871: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15821,7 +15810,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd873: begin
+      11'd872: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15841,7 +15830,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd874: begin
+      11'd873: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15861,7 +15850,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd875: begin
+      11'd874: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15879,7 +15868,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd876: begin
+      11'd875: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15900,7 +15889,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd2};
       end
-      11'd877: begin
+      11'd876: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15924,7 +15913,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd878: begin
+      11'd877: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15935,7 +15924,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd879: begin
+      11'd878: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15958,7 +15947,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd880: begin
+      11'd879: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15978,7 +15967,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd881: begin
+      11'd880: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15989,7 +15978,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd882: begin
+      11'd881: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16009,7 +15998,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd883: begin
+      11'd882: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16029,7 +16018,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd884: begin
+      11'd883: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16040,7 +16029,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd885: begin
+      11'd884: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16060,7 +16049,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd886: begin
+      11'd885: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16071,7 +16060,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd887: begin
+      11'd886: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16091,7 +16080,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd888: begin
+      11'd887: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16109,7 +16098,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd889: begin
+      11'd888: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16129,7 +16118,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd890: begin
+      11'd889: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16140,7 +16129,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd891: begin
+      11'd890: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16163,7 +16152,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd892: begin
+      11'd891: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16194,7 +16183,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd0};
       end
-      11'd893: begin
+      11'd892: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16214,7 +16203,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd894: begin
+      11'd893: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16225,7 +16214,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd895: begin
+      11'd894: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16245,7 +16234,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd896: begin
+      11'd895: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16256,7 +16245,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
-      11'd897: begin
+      11'd896: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16276,7 +16265,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd898: begin
+      11'd897: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16287,7 +16276,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
-      11'd899: begin
+      11'd898: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16307,7 +16296,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd900: begin
+      11'd899: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16318,7 +16307,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd901: begin
+      11'd900: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16338,7 +16327,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd902: begin
+      11'd901: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16356,7 +16345,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd903: begin
+      11'd902: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16376,7 +16365,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd904: begin
+      11'd903: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16387,7 +16376,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd905: begin
+      11'd904: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16410,7 +16399,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd906: begin
+      11'd905: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16441,7 +16430,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd1};
       end
-      11'd907: begin
+      11'd906: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16461,7 +16450,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd908: begin
+      11'd907: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16472,7 +16461,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd909: begin
+      11'd908: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16492,7 +16481,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd910: begin
+      11'd909: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16503,7 +16492,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd911: begin
+      11'd910: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16521,7 +16510,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd912: begin
+      11'd911: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16541,7 +16530,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd913: begin
+      11'd912: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16552,7 +16541,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd914: begin
+      11'd913: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16572,7 +16561,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd915: begin
+      11'd914: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16583,7 +16572,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd916: begin
+      11'd915: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16603,7 +16592,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd917: begin
+      11'd916: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16623,7 +16612,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd918: begin
+      11'd917: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16654,7 +16643,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd2};
       end
-      11'd919: begin
+      11'd918: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16674,7 +16663,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd920: begin
+      11'd919: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16685,7 +16674,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd254, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd921: begin
+      11'd920: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16705,7 +16694,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd922: begin
+      11'd921: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16725,7 +16714,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd923: begin
+      11'd922: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16745,7 +16734,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd924: begin
+      11'd923: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16765,7 +16754,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd925: begin
+      11'd924: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16785,7 +16774,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd926: begin
+      11'd925: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16805,7 +16794,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd927: begin
+      11'd926: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16825,7 +16814,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd928: begin
+      11'd927: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16845,7 +16834,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd929: begin
+      11'd928: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16865,7 +16854,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd930: begin
+      11'd929: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16885,7 +16874,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd931: begin
+      11'd930: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16896,7 +16885,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_FILL_HEK, scratch: 1'd0, poly: 2'd0};
       end
-      11'd932: begin
+      11'd931: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -16916,18 +16905,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd933: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
-        step_at.phase = PHASE_OUTPUT;
-        step_at.wait_on = WAIT_RNG;
-        step_at.delay = 13'd1;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001000000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_SECRET};
-      end
-      11'd934: begin
+      11'd932: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -16951,7 +16929,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd935: begin
+      11'd933: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -16960,10 +16938,10 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end
-      11'd936: begin
+      11'd934: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -16974,29 +16952,29 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
+      11'd935: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b1;
+        step_at.phase = PHASE_LOAD;
+        step_at.wait_on = WAIT_RNG;
+        step_at.delay = 13'd1;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b001000000;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
+      end
+      11'd936: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b1;
+        step_at.phase = PHASE_LOAD;
+        step_at.wait_on = WAIT_RNG;
+        step_at.delay = 13'd1;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b001000000;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.rng = '{op: RNG_SECRET, pair: 1'd1};
+      end
       11'd937: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
-        step_at.phase = PHASE_LOAD;
-        step_at.wait_on = WAIT_RNG;
-        step_at.delay = 13'd1;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001000000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_RESEED};
-      end
-      11'd938: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
-        step_at.phase = PHASE_LOAD;
-        step_at.wait_on = WAIT_RNG;
-        step_at.delay = 13'd1;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001000000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_SECRET};
-      end
-      11'd939: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17014,7 +16992,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd940: begin
+      11'd938: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17032,7 +17010,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd941: begin
+      11'd939: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17054,7 +17032,7 @@ package dhk_seq_rom_pkg;
         step_at.xof = '{op: XOF_RHO, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
         step_at.keyslot = '{op: KS_FILL_RHO, scratch: 1'd0, poly: 2'd0};
       end
-      11'd942: begin
+      11'd940: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17065,7 +17043,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd943: begin
+      11'd941: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17088,7 +17066,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd944: begin
+      11'd942: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17108,7 +17086,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd945: begin
+      11'd943: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17128,7 +17106,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd946: begin
+      11'd944: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17146,7 +17124,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd947: begin
+      11'd945: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17167,7 +17145,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd0};
       end
-      11'd948: begin
+      11'd946: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17190,7 +17168,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd949: begin
+      11'd947: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17201,7 +17179,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd950: begin
+      11'd948: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17224,7 +17202,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd951: begin
+      11'd949: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17244,7 +17222,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd952: begin
+      11'd950: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17264,7 +17242,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd953: begin
+      11'd951: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17282,7 +17260,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd954: begin
+      11'd952: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17303,7 +17281,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd1};
       end
-      11'd955: begin
+      11'd953: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17326,7 +17304,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd956: begin
+      11'd954: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17337,7 +17315,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd957: begin
+      11'd955: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17360,7 +17338,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd958: begin
+      11'd956: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17380,7 +17358,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd959: begin
+      11'd957: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17400,7 +17378,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd960: begin
+      11'd958: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17418,7 +17396,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd961: begin
+      11'd959: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17439,7 +17417,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd2};
       end
-      11'd962: begin
+      11'd960: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17462,7 +17440,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd963: begin
+      11'd961: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17473,7 +17451,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd964: begin
+      11'd962: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17496,7 +17474,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd965: begin
+      11'd963: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17516,7 +17494,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd966: begin
+      11'd964: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17536,7 +17514,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd967: begin
+      11'd965: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17554,7 +17532,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd968: begin
+      11'd966: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17575,7 +17553,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd3};
       end
-      11'd969: begin
+      11'd967: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17599,7 +17577,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd970: begin
+      11'd968: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17610,7 +17588,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd971: begin
+      11'd969: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17633,7 +17611,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd972: begin
+      11'd970: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17653,7 +17631,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd973: begin
+      11'd971: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17664,7 +17642,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd974: begin
+      11'd972: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17684,7 +17662,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd975: begin
+      11'd973: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17704,7 +17682,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd976: begin
+      11'd974: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17715,7 +17693,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd977: begin
+      11'd975: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17735,7 +17713,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd978: begin
+      11'd976: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17746,7 +17724,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd979: begin
+      11'd977: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17766,7 +17744,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd980: begin
+      11'd978: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17777,7 +17755,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd981: begin
+      11'd979: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17797,7 +17775,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd982: begin
+      11'd980: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17815,7 +17793,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd983: begin
+      11'd981: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17835,7 +17813,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd984: begin
+      11'd982: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17846,7 +17824,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd985: begin
+      11'd983: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17869,7 +17847,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd986: begin
+      11'd984: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17900,7 +17878,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd0};
       end
-      11'd987: begin
+      11'd985: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17920,7 +17898,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd988: begin
+      11'd986: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17931,7 +17909,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd989: begin
+      11'd987: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17951,7 +17929,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd990: begin
+      11'd988: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17962,7 +17940,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd991: begin
+      11'd989: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17982,7 +17960,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd992: begin
+      11'd990: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17993,7 +17971,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd993: begin
+      11'd991: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18013,7 +17991,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd994: begin
+      11'd992: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18024,7 +18002,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd995: begin
+      11'd993: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18044,7 +18022,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd996: begin
+      11'd994: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18055,7 +18033,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd997: begin
+      11'd995: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18075,7 +18053,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd998: begin
+      11'd996: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18093,7 +18071,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd999: begin
+      11'd997: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18113,7 +18091,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1000: begin
+      11'd998: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18124,7 +18102,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd1001: begin
+      11'd999: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18147,7 +18125,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd1002: begin
+      11'd1000: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18178,7 +18156,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd1};
       end
-      11'd1003: begin
+      11'd1001: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18198,7 +18176,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1004: begin
+      11'd1002: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18209,7 +18187,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd1005: begin
+      11'd1003: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18229,7 +18207,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1006: begin
+      11'd1004: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18240,7 +18218,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd1007: begin
+      11'd1005: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18260,7 +18238,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1008: begin
+      11'd1006: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18271,7 +18249,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd1009: begin
+      11'd1007: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18291,7 +18269,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1010: begin
+      11'd1008: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18302,7 +18280,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd1011: begin
+      11'd1009: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18322,7 +18300,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1012: begin
+      11'd1010: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18333,7 +18311,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd1013: begin
+      11'd1011: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18353,7 +18331,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1014: begin
+      11'd1012: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18371,7 +18349,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd1015: begin
+      11'd1013: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18391,7 +18369,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1016: begin
+      11'd1014: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18402,7 +18380,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd1017: begin
+      11'd1015: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18425,7 +18403,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd1018: begin
+      11'd1016: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18456,7 +18434,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd2};
       end
-      11'd1019: begin
+      11'd1017: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18476,7 +18454,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1020: begin
+      11'd1018: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18487,7 +18465,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd1021: begin
+      11'd1019: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18507,7 +18485,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1022: begin
+      11'd1020: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18518,7 +18496,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd1023: begin
+      11'd1021: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18536,7 +18514,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd1024: begin
+      11'd1022: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18556,7 +18534,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1025: begin
+      11'd1023: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18567,7 +18545,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd1026: begin
+      11'd1024: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18587,7 +18565,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1027: begin
+      11'd1025: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18598,7 +18576,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd1028: begin
+      11'd1026: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18618,7 +18596,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1029: begin
+      11'd1027: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18629,7 +18607,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd1030: begin
+      11'd1028: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18649,7 +18627,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1031: begin
+      11'd1029: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18669,7 +18647,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1032: begin
+      11'd1030: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18700,7 +18678,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd3};
       end
-      11'd1033: begin
+      11'd1031: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18720,7 +18698,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1034: begin
+      11'd1032: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18731,7 +18709,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd329, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd1035: begin
+      11'd1033: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18751,7 +18729,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1036: begin
+      11'd1034: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18771,7 +18749,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1037: begin
+      11'd1035: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18791,7 +18769,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1038: begin
+      11'd1036: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18811,7 +18789,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1039: begin
+      11'd1037: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18831,7 +18809,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1040: begin
+      11'd1038: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18851,7 +18829,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1041: begin
+      11'd1039: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18871,7 +18849,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1042: begin
+      11'd1040: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18891,7 +18869,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1043: begin
+      11'd1041: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18911,7 +18889,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1044: begin
+      11'd1042: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18931,7 +18909,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1045: begin
+      11'd1043: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18951,7 +18929,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1046: begin
+      11'd1044: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18971,7 +18949,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1047: begin
+      11'd1045: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18991,7 +18969,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1048: begin
+      11'd1046: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -19002,7 +18980,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_FILL_HEK, scratch: 1'd0, poly: 2'd0};
       end
-      11'd1049: begin
+      11'd1047: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -19022,18 +19000,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd1050: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
-        step_at.phase = PHASE_OUTPUT;
-        step_at.wait_on = WAIT_RNG;
-        step_at.delay = 13'd1;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001000000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_SECRET};
-      end
-      11'd1051: begin
+      11'd1048: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -19057,7 +19024,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd1052: begin
+      11'd1049: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -19066,7 +19033,7 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.rng = '{op: RNG_CLEAR};
+        step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end
       default: ;

@@ -202,6 +202,7 @@ module dhk_top
   coef_t [CBD_RES_LANES-1:0] cbd_residues;
   logic rng_seed_valid;
   key_sh_t rng_seed;
+  key_sh_t rng_seed_second;  // z of KEYGEN
 
   // DMA STREAMS
   logic dma_word_valid;
@@ -730,7 +731,7 @@ module dhk_top
       .i_rho_valid    (mk_rho_valid),
       .i_rho          (mk_rho),
       .i_hek          (hek),
-      .i_seed         (rng_seed),
+      .i_seed         (rng_seed_second),
       .o_rho_valid    (keygen_rho_valid),
       .o_rho_word     (keygen_rho_word),
       .o_word_valid   (ks_fill_word_valid),
@@ -877,7 +878,8 @@ module dhk_top
       .o_res          (residues),
       .o_res_cbd      (cbd_residues),
       .o_seed_valid   (rng_seed_valid),
-      .o_seed         (rng_seed)
+      .o_seed         (rng_seed),
+      .o_seed_second  (rng_seed_second)
   );
 
   // BINOMIAL SAMPLER

@@ -12,7 +12,7 @@ module dhk_top_keygen_words
     input logic    i_rho_valid,
     input key_t    i_rho,
     input key_t    i_hek,
-    input key_sh_t i_seed,  // z from dhk_rng, held until RNG_CLEAR
+    input key_sh_t i_seed,  // z, the second seed of dhk_rng, held until RNG_CLEAR
 
     output logic o_rho_valid,  // 64-bit rho words, cycles 1 to 4 after KS_FILL_RHO
     output word64_t o_rho_word,

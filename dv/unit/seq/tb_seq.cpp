@@ -420,8 +420,9 @@ Listing keygen_listing(const Job& job) {
   put(open, 0, KEYSLOT, fmt("OPEN region=%d", job.slot));
   put(open, 1, RNG, "RESEED");
   open.last_step = 1;
+  // d and z in one draw, the share groups of both in entropy order
   Segment& d = l.add(AFTER_RNG);
-  put(d, 0, RNG, "SECRET");
+  put(d, 0, RNG, "SECRET pair=1");
 
   // G, then rho to the XOF, the keyslot and the ek buffer at once
   Segment& s = l.add(AFTER_COUNT);
@@ -500,8 +501,6 @@ Listing keygen_listing(const Job& job) {
   // ek to memory, z, commit
   Segment& write = l.add(AFTER_DMA);
   put(write, 0, DMA, fmt("WRITE part=EK addr=%08x", job.out_addr));
-  Segment& z = l.add(AFTER_RNG);
-  put(z, 0, RNG, "SECRET");
   Segment& fill_z = l.add(AFTER_KEYSLOT);
   put(fill_z, 0, KEYSLOT, fmt("FILL_Z region=%d", job.slot));
   Segment& commit = l.add(AFTER_COUNT);
@@ -516,7 +515,7 @@ Listing encaps_listing(const Job& job) {
   Listing l;
   load_with_reseed(l, "EK", job.in_addr);
   Segment& secret = l.add(AFTER_RNG);
-  put(secret, 0, RNG, "SECRET");
+  put(secret, 0, RNG, "SECRET pair=0");
 
   // t-hat and rho into the scratch region through the modulus check
   Segment& ek = l.add(AFTER_DMA);
@@ -737,8 +736,11 @@ class Bench {
         }
         return XOF_OPS[op];
       }
-      case RNG:
-        return RNG_OPS[t.o_rng_cmd & 3];
+      case RNG: {
+        uint32_t c = t.o_rng_cmd;
+        if ((c & 3) == 2) return fmt("SECRET pair=%d", c >> 2 & 1);
+        return RNG_OPS[c & 3];
+      }
       case CBD: {
         uint32_t c = t.o_cbd_cmd;
         int op = c >> 1 & 3;
@@ -853,7 +855,7 @@ class Bench {
       if (rng_error_at_ > now && rng_error_at_ < done) done = rng_error_at_;
       rng_done_[done] = 1;
       issue.done = done;
-    } else if (issue.unit == RNG && s == "SECRET") {
+    } else if (issue.unit == RNG && s.rfind("SECRET", 0) == 0) {
       rng_done_[now + secret_latency_] = 1;
       issue.done = now + secret_latency_;
     } else if (issue.unit == XOF && s == "HASH") {
