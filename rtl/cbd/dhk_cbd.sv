@@ -344,6 +344,16 @@ module dhk_cbd
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         o_coef_valid |-> coef_r[s] < coef_t'(Q));
   end
+
+  // LATENCY
+  // The sequencer ends the CBD enable and times the next command from these figures.
+  a_done_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      extract && taken_r == COEF_COUNT_W'(N - 1) |->
+      ##1 !o_done [* CBD_DONE_LATENCY - 1] ##1 o_done);
+  a_first_extract :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_accept |-> ##CBD_FIRST_EXTRACT run_r && !phase_r ##1 phase_r);
 `endif
 
 endmodule

@@ -18,6 +18,11 @@ package dhk_cbd_pkg;
   localparam int unsigned OFFSET_B2A = 4;
   localparam int unsigned CBD_LATENCY = 1 + OFFSET_B2A + B2A_LATENCY + 4;  // 21
 
+  // LATENCIES, in cycles
+  localparam int CBD_FIRST_EXTRACT = 1;  // extractions in cycles 1, 3, 5 and on after the command
+  localparam int CBD_DONE_LATENCY = 23;  // last extraction to o_done
+  localparam int CBD_DRAW_TAIL = 10;  // last fresh residues of a coefficient after its extraction
+
   // BIT BUFFER
   localparam int unsigned BIT_BUFFER_W = 192;
   localparam int unsigned LEVEL_W = 8;

@@ -93,6 +93,26 @@ module dhk_decode
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_start |-> !lane_valid);
   a_clear_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_clear |-> !lane_valid);
+
+  // LATENCY
+  // o_msg_valid times G and the message load of the sequencer, so the lane depth is held to
+  // the figures of dhk_decode_pkg.
+  logic [COUNT_W-1:0] taken_r;  // coefficients in since DECODE_OP_START
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cmd_start) begin
+      taken_r <= '0;
+    end else if (i_coef_valid) begin
+      taken_r <= taken_r + COUNT_W'(1);
+    end
+  end
+
+  a_bit_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_coef_valid |-> ##DECODE_BIT_LATENCY o_bit_valid);
+  a_msg_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_coef_valid && taken_r == '1 |-> ##1 !o_msg_valid [* DECODE_MSG_LATENCY - 1] ##1 o_msg_valid);
 `endif
 
 endmodule

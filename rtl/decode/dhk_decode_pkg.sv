@@ -12,5 +12,6 @@ package dhk_decode_pkg;
 
   localparam int unsigned DECODE_BIT_LATENCY = LANE_LATENCY;  // coefficient to o_bit
   localparam int unsigned DECODE_MSG_LATENCY = LANE_LATENCY + 1;  // last coefficient to o_msg_valid
+  localparam int DECODE_CLEAR_LATENCY = 1;  // message register zero in the cycle after the command
 
 endpackage

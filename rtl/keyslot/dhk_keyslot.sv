@@ -643,6 +643,39 @@ module dhk_keyslot
 
   a_secret_zero_in_zeroize :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) secret_zero_done |-> zero_active_r);
+
+  // LATENCY
+  // The sequencer times the poly, J and XOF streams from these figures of dhk_keyslot_pkg.
+  // An abort may cut a stream short, so it ends each check.
+  a_read_s_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cmd_read_s |-> ##1 !o_s_valid [* KS_S_START - 1] ##1 o_s_valid [* N] ##1 !o_s_valid);
+  a_read_t_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cmd_read_t |-> ##1 !o_t_valid [* KS_T_START - 1] ##1 o_t_valid [* N] ##1 !o_t_valid);
+  a_read_z_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cmd_read_z |-> ##1 !o_z_valid [* KS_Z_START - 1] ##1 o_z_valid [* SEED_WORDS] ##1 !o_z_valid);
+  a_read_word_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cmd_read_word |->
+      ##1 !o_word_valid [* KS_WORD_START - 1] ##1 o_word_valid [* SEED_WORDS] ##1 !o_word_valid);
+  a_read_s_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cmd_read_s |-> ##1 secret_busy [* KS_READ_S_FREE - 1] ##1 !secret_busy);
+  a_read_t_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cmd_read_t |-> ##1 public_busy [* KS_READ_T_FREE - 1] ##1 !public_busy);
+  a_read_z_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cmd_read_z |-> ##1 z_busy [* KS_READ_WORDS_FREE - 1] ##1 !z_busy);
+  a_read_word_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cmd_read_word |-> ##1 public_busy [* KS_READ_WORDS_FREE - 1] ##1 !public_busy);
+  a_zeroize_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+      cmd_zeroize && !o_zeroize_busy |->
+      ##1 o_zeroize_busy [* KS_ZEROIZE_LATENCY - 1] ##1 !o_zeroize_busy);
 `endif
 
 endmodule

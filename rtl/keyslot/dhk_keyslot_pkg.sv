@@ -56,6 +56,20 @@ package dhk_keyslot_pkg;
   // STREAM TYPES
   localparam int unsigned RESIDUES = 3;  // fresh residues a cycle on i_res
 
+  // LATENCIES, in cycles from the command
+  localparam int KS_S_START = 4;  // o_s coefficient n of READ_S in 4 + n
+  localparam int KS_T_START = 3;  // o_t coefficient n of READ_T in 3 + n
+  localparam int KS_Z_START = 2;  // o_z word w of READ_Z in 2 + w
+  localparam int KS_WORD_START = 3;  // o_word word w of READ_RHO and READ_HEK in 3 + w
+  localparam int KS_READ_S_FREE = 260;  // first cycle the store takes its next command
+  localparam int KS_READ_T_FREE = 258;
+  localparam int KS_READ_WORDS_FREE = 10;  // READ_Z, READ_RHO and READ_HEK
+  localparam int KS_CONTROL_LATENCY = 1;  // OPEN, COMMIT and DISCARD
+  localparam int KS_ZEROIZE_LATENCY = 362;  // o_zeroize_busy low again
+  localparam int KS_FILL_WORDS_DONE = 10;  // o_load_done of a fill whose words come in 1 to 8
+  localparam int KS_READ_S_RES_START = 3;  // READ_S takes residues in cycles 3 to 258
+  localparam int KS_FILL_RES_AFTER_BEAT = 1;  // FILL_S takes residues the cycle after each beat
+
   typedef coef_t [RESIDUES-1:0] residues_t;
   typedef logic [31:0] word32_t;
   typedef word32_t [SHARES-1:0] word32_sh_t;  // Boolean shares of one z word

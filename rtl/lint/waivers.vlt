@@ -14,3 +14,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/cbd/dhk_cbd_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pams/dhk_pams_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/pams/dhk_lane_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*rtl/decode/dhk_decode_pkg.sv"
+// The glue timing of dhk_top is kept here for the microcode generator, and only the dhk_top build asserts it.
+lint_off -rule UNUSEDPARAM -file "*rtl/seq/dhk_seq_pkg.sv"

@@ -480,6 +480,35 @@ module dhk_mkeccak
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abs_valid_r |-> phase_r == PH_ABSORB);
   a_rho_only_in_g :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rho_en |-> cmd_r.keygen);
+
+  // LATENCY
+  // The sequencer places every other unit around mk_latency of dhk_mkeccak_pkg, so o_done
+  // must come in exactly that cycle after the command.
+  int latency_r;
+  int elapsed_r;  // cycles since the command, zero when none runs
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      latency_r <= 0;
+      elapsed_r <= 0;
+    end else if (cmd_accept) begin
+      latency_r <= mk_latency(i_cmd.op, i_cmd.pset, i_cmd.unmask_rho, i_cmd.eta3, i_cmd.lane_gap);
+      elapsed_r <= 1;
+    end else if (o_done) begin
+      elapsed_r <= 0;
+    end else if (elapsed_r != 0) begin
+      elapsed_r <= elapsed_r + 1;
+    end
+  end
+
+  a_done_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> elapsed_r == latency_r);
+  a_done_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      elapsed_r != 0 && elapsed_r == latency_r |-> o_done);
+  a_prf_first_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_accept && i_cmd.op == MK_PRF |-> ##1 !o_lane_valid [* MK_PRF_FIRST_LANE - 1] ##1 o_lane_valid);
 `endif
 
 endmodule

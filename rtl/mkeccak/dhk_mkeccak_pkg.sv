@@ -15,6 +15,19 @@ package dhk_mkeccak_pkg;
   localparam int unsigned RATE_SHA3_512 = 9;
   localparam int unsigned RATE_SHAKE256 = 17;
 
+  // LATENCIES, in cycles from the command
+  localparam int MK_G_LATENCY = 275;  // o_done of G
+  localparam int MK_G_RHO_LATENCY = 277;  // o_done of G with unmask_rho
+  localparam int MK_CLEAR_LATENCY = 1;
+  localparam int MK_SEED_START = 1;  // i_seed lane l sampled in 1 + l
+  localparam int MK_BLOCK_CYCLES = 282;  // J and PRF block spacing, J done in 282 B + 1
+  localparam int MK_PUB_START = 2;  // public word of slot s in block b in 282 b + s + 2
+  localparam int MK_PRF_FIRST_LANE = 284;  // PRF lane n below 17 in 284 + n gap
+  localparam int MK_PRF_SECOND_LANE = 549;  // PRF lane n from 17 on in 549 + (n - 1) gap
+  localparam int MK_PRF_SPLIT_LANE = 17;
+  localparam int MK_PRF_LANES_ETA2 = 16;
+  localparam int MK_PRF_LANES_ETA3 = 24;
+
   typedef enum logic [2:0] {
     MK_G     = 3'd1,  // SHA3-512 of a seed and h or the byte k
     MK_J     = 3'd2,  // SHAKE256 of z and c, 32 bytes out
@@ -54,6 +67,25 @@ package dhk_mkeccak_pkg;
       PSET_512: j_pad_lane = 5'd15;
       PSET_768: j_pad_lane = 5'd4;
       default:  j_pad_lane = 5'd13;
+    endcase
+  endfunction
+
+  // PRF lane n, with gap = lane_gap + 1
+  function automatic int prf_lane_cycle(int lane, int gap);
+    if (lane < MK_PRF_SPLIT_LANE) prf_lane_cycle = MK_PRF_FIRST_LANE + lane * gap;
+    else prf_lane_cycle = MK_PRF_SECOND_LANE + (lane - 1) * gap;
+  endfunction
+
+  // Cycle of o_done, counted from the command
+  function automatic int mk_latency(mk_op_e op, pset_e pset, logic unmask_rho, logic eta3,
+                                    logic [4:0] lane_gap);
+    unique case (op)
+      MK_G: mk_latency = unmask_rho ? MK_G_RHO_LATENCY : MK_G_LATENCY;
+      MK_J: mk_latency = MK_BLOCK_CYCLES * int'(j_blocks(pset)) + 1;
+      MK_PRF:
+      mk_latency =
+          prf_lane_cycle(eta3 ? MK_PRF_LANES_ETA3 - 1 : MK_PRF_LANES_ETA2 - 1, int'(lane_gap) + 1);
+      default: mk_latency = MK_CLEAR_LATENCY;
     endcase
   endfunction
 

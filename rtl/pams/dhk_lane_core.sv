@@ -174,6 +174,11 @@ module dhk_lane_core
       i_valid |-> i_d inside {4'd1, 4'd4, 4'd5, 4'd10, 4'd11});
   a_ext_only_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ext_en |-> valid_r == '0 && !i_valid);
+
+  // LATENCY
+  // dhk_pams and dhk_decode are scheduled from LANE_LATENCY of dhk_lane_pkg.
+  a_lane_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LANE_LATENCY o_valid);
 `endif
 
 endmodule

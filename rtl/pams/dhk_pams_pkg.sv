@@ -26,4 +26,8 @@ package dhk_pams_pkg;
   localparam int unsigned WRITE_AT = CHUNK_AT + GADGET_LATENCY;
   localparam int unsigned PAMS_SELECT_LATENCY = WRITE_AT + SELECT_CHUNKS;  // 47
 
+  // A lane result reaches the match flag GADGET_LATENCY cycles after o_valid of the lane.
+  localparam int PAMS_MATCH_LATENCY = GADGET_LATENCY;
+  localparam int PAMS_CLEAR_LATENCY = 1;  // registers zero in the cycle after the command
+
 endpackage

@@ -146,6 +146,31 @@ module dhk_poly
   a_out_canonical :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       engine_out[0] < coef_t'(Q) && engine_out[1] < coef_t'(Q) && engine_out[2] < coef_t'(Q));
+
+  // LATENCY
+  // The sequencer issues the producer or consumer of every stream at these offsets of
+  // dhk_poly_pkg, so the stream windows of the engines are held to them.
+  a_store_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && i_cmd.op == POLY_STORE |->
+      ##1 !o_out_valid [* STREAM_OUT_START - 1] ##1 o_out_valid [* N] ##1 !o_out_valid);
+  a_store_unmask_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && i_cmd.op == POLY_STORE && i_cmd.unmask |->
+      ##1 !o_pub_valid [* PUB_OUT_START - 1] ##1 o_pub_valid [* N] ##1 !o_pub_valid);
+  a_mul_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && i_cmd.op == POLY_MUL |->
+      ##1 !ctl.stream_take [* STREAM_IN_START - 1] ##1 ctl.stream_take [* N] ##1 !ctl.stream_take);
+  a_load_stream :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && i_cmd.op == POLY_LOAD && i_cmd.stream == STREAM_DMA |->
+      ##1 !ctl.load_take [* STREAM_IN_START - 1] ##1 ctl.load_take [* N] ##1 !ctl.load_take);
+  a_half_load_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid && i_cmd.op == POLY_LOAD && i_cmd.stream inside {STREAM_CBD_HALF, STREAM_CBD_SPLIT}
+      |-> ##1 !ctl.load_take [* STREAM_IN_START - 1] ##1 ctl.load_take ##1 !ctl.load_take
+      ##1 ctl.load_take);
 `endif
 
 endmodule

@@ -43,6 +43,10 @@ package dhk_rng_pkg;
   localparam int unsigned CBD_RANK_W = 4;
   localparam int unsigned CBD_FILL_CYCLES = 18;
 
+  // LATENCIES, in cycles
+  localparam int RNG_ALLOC_LEAD = 1;  // consumer registers load at the end of the allocation cycle
+  localparam int RNG_CLEAR_LATENCY = 1;  // seeds and consumer registers zero after the command
+
   // BIT COUNTS
   localparam int unsigned OFFSET_W = 11;  // sums of allocated widths, up to 1099
   localparam int unsigned COUNTER_W = 48;

@@ -37,6 +37,10 @@ package dhk_seq_pkg;
   // STEP TIMING
   localparam int unsigned DELAY_W = 13;  // cycles from one step to the next
   localparam int unsigned ENABLE_W = 13;  // enabled cycles of one command
+
+  // GLUE TIMING of dhk_top, in cycles from an XOF_RHO command to its o_done
+  localparam int TOP_RHO_PAIR_DONE = 8;  // rho paired from KS_READ_RHO, three cycles earlier
+  localparam int TOP_RHO_WORDS_DONE = 5;  // rho from the register of G, beside KS_FILL_RHO
   typedef logic [DELAY_W-1:0] delay_t;
   typedef logic [ENABLE_W-1:0] enable_len_t;
 

@@ -1,4 +1,7 @@
 #!/usr/bin/env python3
+import ast
+import os
+import re
 import sys
 
 UNITS = ["dma", "poly", "pams", "decode", "mkeccak", "xof", "rng", "cbd", "keyslot"]
@@ -11,54 +14,137 @@ PSETS = {
 
 DELAY_MAX = (1 << 13) - 1
 WINDOWS = 4
+N = 256
+
+
+# UNIT PACKAGES
+# Every latency below is a localparam of its unit's package, read from lines of the form
+# "localparam int [unsigned] NAME = expression;". An expression may use integers, names
+# read the same way, $bits of a "typedef logic [W-1:0]" type, parentheses and + - * /. A
+# name that cannot be found or evaluated stops the generator.
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+PACKAGES = ["pkg/dhk_pkg.sv", "seq/dhk_seq_pkg.sv", "poly/dhk_poly_pkg.sv", "dma/dhk_dma_pkg.sv", "xof/dhk_xof_pkg.sv",
+            "mkeccak/dhk_mkeccak_pkg.sv", "pams/dhk_lane_pkg.sv", "pams/dhk_pams_pkg.sv",
+            "decode/dhk_decode_pkg.sv", "cbd/dhk_cbd_pkg.sv", "keyslot/dhk_keyslot_pkg.sv",
+            "rng/dhk_rng_pkg.sv"]
+LOCALPARAM = re.compile(r"^\s*localparam\s+int(?:\s+unsigned)?\s+([A-Z][A-Z0-9_]*)\s*=\s*([^;]+);")
+TYPEDEF = re.compile(r"^\s*typedef\s+logic\s*\[([^:\]]+):\s*0\s*\]\s*(\w+)\s*;")
+
+
+class Packages:
+    def __init__(self):
+        self.text = {}
+        self.values = {}
+        for package in PACKAGES:
+            with open(os.path.join(ROOT, "rtl", package)) as source:
+                for line in source:
+                    match = LOCALPARAM.match(line)
+                    if match:
+                        self.text[match.group(1)] = (match.group(2).strip(), package)
+                    match = TYPEDEF.match(line)
+                    if match:
+                        self.text["BITS_" + match.group(2)] = ("%s + 1" % match.group(1), package)
+
+    def __getitem__(self, name):
+        if name not in self.values:
+            if name not in self.text:
+                sys.exit("dhk_seq_rom_gen.py: %s is not a localparam of the unit packages" % name)
+            text, package = self.text[name]
+            expression = re.sub(r"\$bits\((\w+)\)", r"BITS_\1", text)
+            expression = re.sub(r"(?<=\d)_(?=\d)", "", expression)
+            try:
+                self.values[name] = self.evaluate(ast.parse(expression, mode="eval").body)
+            except (SyntaxError, ValueError) as error:
+                sys.exit("dhk_seq_rom_gen.py: cannot evaluate %s = %s in %s (%s)"
+                         % (name, text, package, error))
+        return self.values[name]
+
+    def evaluate(self, node):
+        if isinstance(node, ast.Constant) and isinstance(node.value, int):
+            return node.value
+        if isinstance(node, ast.Name):
+            return self[node.id]
+        if isinstance(node, ast.UnaryOp) and isinstance(node.op, ast.USub):
+            return -self.evaluate(node.operand)
+        if isinstance(node, ast.BinOp):
+            left = self.evaluate(node.left)
+            right = self.evaluate(node.right)
+            if isinstance(node.op, ast.Add):
+                return left + right
+            if isinstance(node.op, ast.Sub):
+                return left - right
+            if isinstance(node.op, ast.Mult):
+                return left * right
+            if isinstance(node.op, ast.Div):
+                return int(left / right)
+        raise ValueError("unsupported expression")
+
+
+PKG = Packages()
 
 # UNIT TIMING, cycles from the command
-POLY_LATENCY = dict(NTT=460, INTT=460, MUL=273, ADD=69, SUB=69, NEG=69, LOAD=266, STORE=263,
-                    CLEAR=66, LOAD_HALF=521, LOAD_SPLIT=745)
-POLY_IN = 7  # input coefficient k at 7 + k
-POLY_OUT = 5  # o_out coefficient k at 5 + k
-DMA_ITEM = 4  # STREAM item j at 4 + j
-XOF_LATENCY = dict(SAMPLE=262, DRAIN=258)
-XOF_OUT = 3  # A-hat coefficient c at 3 + c
-MK_G = 275
-MK_G_RHO = 277  # G of key generation, rho on o_rho in its o_done cycle
-MK_SEED = 1  # i_seed lane l sampled at 1 + l
-MK_BLOCK = 282  # J block spacing
-MK_PRF_FIRST_LANE = 284
-LANE_LATENCY = 34
-DECODE_ENABLE = POLY_OUT + 256 + LANE_LATENCY + 1  # through o_msg_valid, 35 after the last w
-PAMS_ROW_ENABLE = POLY_OUT + 256 + LANE_LATENCY + 2  # last lane result into the match flag
-PAMS_SELECT_LATENCY = 47  # SELECT to o_key_valid
-DMA_PACK_DONE = 6 + 255 + 3  # last unmasked coefficient of POLY_STORE, then 3 cycles
-KS_FREE = dict(READ_S=260, READ_T=258, READ_Z=10, READ_HEK=10, READ_RHO=10, ZEROIZE=362,
-               COMMIT=1, DISCARD=1, OPEN=1)
-KS_S_OUT = 4  # o_s coefficient n at 4 + n
-KS_T_OUT = 3
-KS_Z_OUT = 2
-KS_WORD_OUT = 3
-XOF_RHO_ENABLE = 10  # rho words gathered in pairs from the keyslot, done in cycle 9
+POLY_LATENCY = dict(NTT=PKG["LATENCY_NTT"], INTT=PKG["LATENCY_NTT"], MUL=PKG["LATENCY_MUL"],
+                    ADD=PKG["LATENCY_LANES"], SUB=PKG["LATENCY_LANES"], NEG=PKG["LATENCY_LANES"],
+                    LOAD=PKG["LATENCY_LOAD"], STORE=PKG["LATENCY_STORE"], CLEAR=PKG["LATENCY_CLEAR"],
+                    LOAD_HALF=PKG["LATENCY_LOAD_HALF"], LOAD_SPLIT=PKG["LATENCY_LOAD_SPLIT"])
+POLY_IN = PKG["STREAM_IN_START"]  # input coefficient k at 7 + k
+POLY_OUT = PKG["STREAM_OUT_START"]  # o_out coefficient k at 5 + k
+POLY_PUB_OUT = PKG["PUB_OUT_START"]  # o_pub coefficient k at 6 + k
+DMA_ITEM = PKG["STREAM_LATENCY"]  # STREAM item j at 4 + j
+XOF_LATENCY = dict(SAMPLE=PKG["XOF_SAMPLE_LATENCY"], DRAIN=PKG["XOF_DRAIN_LATENCY"])
+XOF_OUT = PKG["XOF_COEF_START"]  # A-hat coefficient c at 3 + c
+XOF_PERMUTE = PKG["XOF_PERMUTE_CYCLES"]
+MK_G = PKG["MK_G_LATENCY"]
+MK_G_RHO = PKG["MK_G_RHO_LATENCY"]  # G of key generation, rho on o_rho in its o_done cycle
+MK_CLEAR_ENABLE = PKG["MK_CLEAR_LATENCY"] + 1
+MK_SEED = PKG["MK_SEED_START"]  # i_seed lane l sampled at 1 + l
+MK_BLOCK = PKG["MK_BLOCK_CYCLES"]  # J block spacing
+MK_PUB = PKG["MK_PUB_START"]
+MK_PRF_FIRST_LANE = PKG["MK_PRF_FIRST_LANE"]
+LANE_LATENCY = PKG["LANE_LATENCY"]
+DECODE_ENABLE = POLY_OUT + N + PKG["DECODE_MSG_LATENCY"]  # through o_msg_valid
+PAMS_ROW_ENABLE = POLY_OUT + N + LANE_LATENCY + PKG["PAMS_MATCH_LATENCY"]  # into the match flag
+PAMS_SELECT_LATENCY = PKG["PAMS_SELECT_LATENCY"]  # SELECT to o_key_valid
+DMA_PACK_DONE = POLY_PUB_OUT + N - 1 + PKG["PACK_DONE_LATENCY"]  # from the POLY_STORE
+KS_FREE = dict(READ_S=PKG["KS_READ_S_FREE"], READ_T=PKG["KS_READ_T_FREE"],
+               READ_Z=PKG["KS_READ_WORDS_FREE"], READ_HEK=PKG["KS_READ_WORDS_FREE"],
+               READ_RHO=PKG["KS_READ_WORDS_FREE"], ZEROIZE=PKG["KS_ZEROIZE_LATENCY"],
+               COMMIT=PKG["KS_CONTROL_LATENCY"], DISCARD=PKG["KS_CONTROL_LATENCY"],
+               OPEN=PKG["KS_CONTROL_LATENCY"])
+KS_S_OUT = PKG["KS_S_START"]  # o_s coefficient n at 4 + n
+KS_T_OUT = PKG["KS_T_START"]
+KS_Z_OUT = PKG["KS_Z_START"]
+KS_WORD_OUT = PKG["KS_WORD_START"]
+KS_FILL_WORDS_DONE = PKG["KS_FILL_WORDS_DONE"]
+SEED_WORDS_32 = PKG["SEED_WORDS"]
+
+# Fresh bits reach a consumer the cycle after they are allocated
+RNG_ALLOC_LEAD = PKG["RNG_ALLOC_LEAD"]
+RNG_CLEAR_ENABLE = PKG["RNG_CLEAR_LATENCY"] + 1
+KS_READ_S_DRAW = PKG["KS_READ_S_RES_START"] - RNG_ALLOC_LEAD
+KS_FILL_S_DRAW = POLY_OUT + PKG["KS_FILL_RES_AFTER_BEAT"] - RNG_ALLOC_LEAD
+DECODE_DRAW_START = POLY_OUT - RNG_ALLOC_LEAD
+PAMS_DRAW_START = POLY_OUT - RNG_ALLOC_LEAD
+PAMS_CLEAR_ENABLE = PKG["PAMS_CLEAR_LATENCY"] + 1
+DECODE_CLEAR_ENABLE = PKG["DECODE_CLEAR_LATENCY"] + 1
 
 # dhk_cbd extracts in the phase-0 cycles 1, 3, 5 and so on after its command and gives
 # each coefficient 21 cycles after its extraction. Lanes 0 to 16 of an eta 3 PRF are spent
 # by coefficient 180, and coefficient 181 waits for lane 17 after the second permutation.
-CBD_LATENCY = 21
-CBD_DONE = 23  # o_done after the last extraction
-CBD_LANE_GAP = {2: 31, 3: 19}  # lane_gap of MK_PRF for one coefficient every second cycle
-CBD_SPLIT_INDEX = 181
-CBD_SPLIT_PAUSE = 224
-CBD_LEAD = 1 + CBD_LATENCY - POLY_IN  # CBD command to its POLY_LOAD, 15
-CBD_DRAW_TAIL = 10  # the last residues of an extraction are drawn 10 cycles after it
+CBD_LATENCY = PKG["CBD_LATENCY"]
+CBD_FIRST = PKG["CBD_FIRST_EXTRACT"]
+CBD_DONE = PKG["CBD_DONE_LATENCY"]  # o_done after the last extraction
+CBD_SPLIT_INDEX = PKG["SPLIT_INDEX"]
+CBD_SPLIT_PAUSE = PKG["SPLIT_PAUSE"]
+CBD_LEAD = CBD_FIRST + CBD_LATENCY - POLY_IN  # CBD command to its POLY_LOAD, 15
+CBD_DRAW_TAIL = PKG["CBD_DRAW_TAIL"]  # the last residues of an extraction
+# lane_gap of MK_PRF for one coefficient every second cycle: a lane lasts 16 coefficients
+# at eta 2 and 64 / 6 at eta 3, where the bit buffer of dhk_cbd absorbs the remainder.
+CBD_LANE_GAP = {2: 31, 3: 19}
 
-# ASSUMED TIMING of units whose documents do not give it. Each figure is the sequencer's
-# requirement on that unit and is listed as an open item.
-DECODE_DRAW_START = 4
-PAMS_DRAW_START = 4
-XOF_RHO_WORDS_ENABLE = 6  # rho from the top register in cycles 1 to 4, done in cycle 5
-KS_FILL_WORDS_DONE = 10  # eight words in cycles 1 to 8, load done by cycle 10
-SEED_WORDS_32 = 8
-PAMS_CLEAR_ENABLE = 2
-DECODE_CLEAR_ENABLE = 2
-RNG_CLEAR_ENABLE = 2
+# GLUE TIMING of dhk_top, checked by the assertions of dhk_top
+XOF_RHO_ENABLE = PKG["TOP_RHO_PAIR_DONE"] + 1  # rho words paired from the keyslot
+XOF_RHO_WORDS_ENABLE = PKG["TOP_RHO_WORDS_DONE"] + 1  # rho from the register of G
 
 
 # A SHA3-256 block is absorbed the cycle after its last word, and no sooner than 24 cycles
@@ -67,22 +153,25 @@ def xof_hash_latency(arrivals):
     absorb = None
     for block in range((len(arrivals) + 16) // 17):
         last = arrivals[min(17 * block + 16, len(arrivals) - 1)] + 1
-        absorb = last if absorb is None else max(last, absorb + 24)
-    return absorb + 24
+        absorb = last if absorb is None else max(last, absorb + XOF_PERMUTE)
+    return absorb + XOF_PERMUTE
 
 
 def mk_j_latency(blocks):
     return MK_BLOCK * blocks + 1
 
 
+# o_done of a PRF is its last lane, with gap = lane_gap + 1
 def mk_prf_latency(eta, gap):
-    return 284 + 15 * gap if eta == 2 else 549 + 22 * gap
+    if eta == 2:
+        return MK_PRF_FIRST_LANE + (PKG["MK_PRF_LANES_ETA2"] - 1) * gap
+    return PKG["MK_PRF_SECOND_LANE"] + (PKG["MK_PRF_LANES_ETA3"] - 2) * gap
 
 
 # Extraction cycle of coefficient k after the CBD command
 def cbd_extraction(eta, k):
     pause = CBD_SPLIT_PAUSE if eta == 3 and k >= CBD_SPLIT_INDEX else 0
-    return 1 + 2 * k + pause
+    return CBD_FIRST + 2 * k + pause
 
 
 # PROGRAM LISTING
@@ -196,7 +285,7 @@ class Sampler:
     # PRF and CBD of one polynomial, placed at the first cycle where poly, dhk_mkeccak and
     # dhk_cbd are all free
     def sample(self, after, nonce, eta, dst):
-        lead = MK_PRF_FIRST_LANE - 1 + CBD_LEAD
+        lead = MK_PRF_FIRST_LANE - CBD_FIRST + CBD_LEAD
         load = self.earliest(max(after, self.mk_free + lead))
         prf = load - lead
         lane_gap = CBD_LANE_GAP[eta]
@@ -223,7 +312,7 @@ def j_feed(prog, start, p, links):
         last = first + count - 1
         low = first - (first % 2)
         high = last + (1 - last % 2)
-        take = start + MK_BLOCK * block + slots[0] + 2 - (first - low)
+        take = start + MK_BLOCK * block + slots[0] + MK_PUB - (first - low)
         dma_stream(prog, take - DMA_ITEM, "FMT_WORD", low // 2, high - low + 1, "DEST_MKECCAK",
                    links=links)
         first = last + 1
@@ -263,8 +352,8 @@ def decaps(pset):
     # J(z || c) runs alongside the transforms, once the buffer is no longer streamed to poly
     z_read = ready[k]
     prog.at(z_read, "keyslot", KS_FREE["READ_Z"], op="KS_READ_Z", links=["j"])
-    prog.draw(z_read, 8, keyslot=1)
-    j_start = z_read + KS_Z_OUT + 8 - MK_SEED
+    prog.draw(z_read, SEED_WORDS_32, keyslot=1)
+    j_start = z_read + KS_Z_OUT + SEED_WORDS_32 - MK_SEED
     j_end = prog.at(j_start, "mkeccak", mk_j_latency(p["j_blocks"]) + 1, op="MK_J", links=["j"])
     j_feed(prog, j_start, p, ["j"])
 
@@ -281,7 +370,7 @@ def decaps(pset):
         t = poly_free(prog, t)
         read_s = t + POLY_IN - KS_S_OUT
         prog.at(read_s, "keyslot", KS_FREE["READ_S"], op="KS_READ_S", poly=j, links=["s%d" % j])
-        prog.draw(read_s + 2, 256, residues=3)
+        prog.draw(read_s + KS_READ_S_DRAW, N, residues=3)
         t = poly(prog, t, "MUL", dst=4, src_b=j, accumulate=int(j > 0), stream="STREAM_KEYSLOT",
                  links=["s%d" % j])
     t = poly(prog, poly_free(prog, t), "INTT", dst=4)
@@ -290,7 +379,7 @@ def decaps(pset):
     # m' from w, then G(m' || h) once J has left the sponge
     t = poly_free(prog, t)
     prog.at(t, "decode", DECODE_ENABLE, op="DECODE_OP_START", links=["w"])
-    prog.draw(t + DECODE_DRAW_START, 256, decode=1)
+    prog.draw(t + DECODE_DRAW_START, N, decode=1)
     store_w = t
     t = poly(prog, t, "STORE", src_a=4, links=["w"])
     m_ready = store_w + DECODE_ENABLE
@@ -317,12 +406,12 @@ def decaps(pset):
 
     # Selection of K' or K-bar into the keyslot, then the output phase
     # SELECT follows the last coefficient into the lane and gives K in 47 cycles
-    select = last_store + POLY_OUT + 256
+    select = last_store + POLY_OUT + N
     prog.at(select, "pams", PAMS_SELECT_LATENCY + 1, op="PAMS_OP_SELECT")
     prog.draw(select, PAMS_SELECT_LATENCY, pams=1)
     prog.at(t, "poly", POLY_LATENCY["CLEAR"], op="POLY_CLEAR")
     prog.at(t, "decode", DECODE_CLEAR_ENABLE, op="DECODE_OP_CLEAR")
-    prog.at(mk_free, "mkeccak", 2, op="MK_CLEAR")
+    prog.at(mk_free, "mkeccak", MK_CLEAR_ENABLE, op="MK_CLEAR")
     prog.end_at(max(select + PAMS_SELECT_LATENCY + 1, t + POLY_LATENCY["CLEAR"]))
     key_output(prog, pams=True)
     return prog
@@ -358,9 +447,9 @@ def encaps(pset):
     arrivals = []
     for burst in range((words + 15) // 16):
         count = min(16, words - 16 * burst)
-        dma_stream(prog, 1 + 24 * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
+        dma_stream(prog, 1 + XOF_PERMUTE * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
                    links=["hash"])
-        arrivals += [1 + 24 * burst + DMA_ITEM + i for i in range(count)]
+        arrivals += [1 + XOF_PERMUTE * burst + DMA_ITEM + i for i in range(count)]
     hash_done = prog.at(0, "xof", xof_hash_latency(arrivals) + 1, op="XOF_HASH",
                         links=["hash"]) - 1
     prog.end_at(hash_done + 1)
@@ -380,7 +469,7 @@ def encaps(pset):
 
     t, mk_free, _ = reencrypt(prog, p, 0, ready_m, sampler, publish, scratch=1)
     prog.at(t, "poly", POLY_LATENCY["CLEAR"], op="POLY_CLEAR")
-    prog.at(mk_free, "mkeccak", 2, op="MK_CLEAR")
+    prog.at(mk_free, "mkeccak", MK_CLEAR_ENABLE, op="MK_CLEAR")
     prog.end_at(max(t + POLY_LATENCY["CLEAR"], t - POLY_LATENCY["STORE"] + DMA_PACK_DONE + 1))
 
     # c to memory, then K by the descriptor policy
@@ -424,8 +513,8 @@ def keygen(pset):
         t = poly(prog, poly_free(prog, max(t, ready)), "NTT", dst=j)
         t = poly_free(prog, t)
         prog.at(t, "keyslot", 0, op="KS_FILL_S", poly=j, links=["s%d" % j])
-        prog.draw(t + POLY_OUT, 256, residues=3)
-        residues_end = t + POLY_OUT + 256
+        prog.draw(t + KS_FILL_S_DRAW, N, residues=3)
+        residues_end = t + KS_FILL_S_DRAW + N
         t = poly(prog, t, "STORE", src_a=j, links=["s%d" % j])
 
     # t-hat_i = A-hat[i] o s-hat + e-hat_i, unmasked into the keyslot and the ek buffer. e_i
@@ -460,7 +549,7 @@ def keygen(pset):
         t = poly(prog, t, "STORE", src_a=4, unmask=1, links=["t%d" % row])
     last_pack = t - POLY_LATENCY["STORE"] + DMA_PACK_DONE
     prog.at(t, "poly", POLY_LATENCY["CLEAR"], op="POLY_CLEAR")
-    prog.at(sampler.mk_free, "mkeccak", 2, op="MK_CLEAR")
+    prog.at(sampler.mk_free, "mkeccak", MK_CLEAR_ENABLE, op="MK_CLEAR")
 
     # H(ek) over the encoded ek, then into the keyslot
     hash_start = last_pack + 1
@@ -468,9 +557,9 @@ def keygen(pset):
     arrivals = []
     for burst in range((words + 15) // 16):
         count = min(16, words - 16 * burst)
-        dma_stream(prog, hash_start + 1 + 24 * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
+        dma_stream(prog, hash_start + 1 + XOF_PERMUTE * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
                    links=["hash"])
-        arrivals += [1 + 24 * burst + DMA_ITEM + i for i in range(count)]
+        arrivals += [1 + XOF_PERMUTE * burst + DMA_ITEM + i for i in range(count)]
     hash_done = hash_start + xof_hash_latency(arrivals)
     prog.at(hash_start, "xof", xof_hash_latency(arrivals) + 1, op="XOF_HASH", links=["hash"])
     prog.at(hash_done + 1, "keyslot", 0, op="KS_FILL_HEK", links=["hash"])
@@ -581,9 +670,9 @@ def import_key(pset):
     arrivals = []
     for burst in range((words + 15) // 16):
         count = min(16, words - 16 * burst)
-        dma_stream(prog, 1 + 24 * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
+        dma_stream(prog, 1 + XOF_PERMUTE * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
                    links=["hash"])
-        arrivals += [1 + 24 * burst + DMA_ITEM + i for i in range(count)]
+        arrivals += [1 + XOF_PERMUTE * burst + DMA_ITEM + i for i in range(count)]
     prog.at(0, "xof", xof_hash_latency(arrivals) + 1, op="XOF_HASH", links=["hash"])
     prog.wait("WAIT_DMA")
     prog.segment("PHASE_LOAD")
@@ -616,7 +705,7 @@ def zeroize():
 
 def clear_units(prog, cycle):
     prog.at(cycle, "poly", POLY_LATENCY["CLEAR"], op="POLY_CLEAR")
-    prog.at(cycle, "mkeccak", 2, op="MK_CLEAR")
+    prog.at(cycle, "mkeccak", MK_CLEAR_ENABLE, op="MK_CLEAR")
     prog.at(cycle, "pams", PAMS_CLEAR_ENABLE, op="PAMS_OP_CLEAR")
     prog.at(cycle, "decode", DECODE_CLEAR_ENABLE, op="DECODE_OP_CLEAR")
     prog.at(cycle, "rng", RNG_CLEAR_ENABLE, op="RNG_CLEAR")
@@ -803,7 +892,8 @@ def emit(programs, out):
         entries.extend(steps_of(prog))
     addr_w = max(1, (len(entries) - 1).bit_length())
     lines = [
-        "// Generated by rtl/seq/dhk_seq_rom_gen.py (make seq-rom) from its program listing. Do not edit.",
+        "// Generated by rtl/seq/dhk_seq_rom_gen.py (make seq-rom) from its program listing and the unit"
+        " packages. Do not edit.",
         "package dhk_seq_rom_pkg;",
         "",
         "  import dhk_pkg::*;",

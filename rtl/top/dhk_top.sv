@@ -1014,6 +1014,17 @@ module dhk_top
 
   a_keyslot_one_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ks_coef_valid && ks_load_word_valid));
+
+  // GLUE LATENCY
+  // The sequencer enables dhk_xof for XOF_RHO up to these o_done cycles of dhk_seq_pkg.
+  a_rho_pair_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      xof_cmd_valid && xof_cmd.op == XOF_RHO && !(ks_cmd_valid && ks_cmd.op == KS_FILL_RHO) |->
+      ##1 !xof_done [* TOP_RHO_PAIR_DONE - 1] ##1 xof_done);
+  a_rho_words_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      xof_cmd_valid && xof_cmd.op == XOF_RHO && ks_cmd_valid && ks_cmd.op == KS_FILL_RHO |->
+      ##1 !xof_done [* TOP_RHO_WORDS_DONE - 1] ##1 xof_done);
 `endif
 
 endmodule

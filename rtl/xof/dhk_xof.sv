@@ -466,6 +466,43 @@ module dhk_xof
   ) |-> $past(
       phase_r
   ) == PH_TAIL && count_r < 9'(N));
+
+  // LATENCY
+  // The sequencer schedules the A-hat stream and the hash from these figures of dhk_xof_pkg.
+  a_sample_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_accept && i_cmd.op == XOF_SAMPLE |->
+      ##1 !o_done [* XOF_SAMPLE_LATENCY - 1] ##1 o_done);
+  a_drain_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_accept && i_cmd.op == XOF_DRAIN |-> ##1 !o_done [* XOF_DRAIN_LATENCY - 1] ##1 o_done);
+  a_first_coef :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      drain_start |-> ##1 !o_coef_valid [* XOF_COEF_START - 1] ##1 o_coef_valid);
+  int since_absorb_r;  // cycles since the last absorb of a HASH
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (cmd_accept && i_cmd.op == XOF_HASH)) begin
+      since_absorb_r <= XOF_PERMUTE_CYCLES;
+    end else if (absorb) begin
+      since_absorb_r <= 1;
+    end else if (since_absorb_r < XOF_PERMUTE_CYCLES) begin
+      since_absorb_r <= since_absorb_r + 1;
+    end
+  end
+
+  a_absorb_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      absorb |-> since_absorb_r == XOF_PERMUTE_CYCLES);
+  a_hash_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done && op_r == XOF_HASH |-> since_absorb_r == XOF_PERMUTE_CYCLES && $past(
+      since_absorb_r
+  ) == XOF_PERMUTE_CYCLES - 1);
+  a_rho_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done && op_r == XOF_RHO |-> $past(
+      words_done, XOF_RHO_AFTER_WORD
+  ));
 `endif
 
 endmodule

@@ -14,6 +14,13 @@ package dhk_xof_pkg;
   localparam int unsigned PARSE_STEPS = RATE_SHAKE128 * 64 / (CANDIDATES_PER_CYCLE * CANDIDATE_W);
   localparam int unsigned BUFFER_WORDS = N / 4;
 
+  // LATENCIES, in cycles from the command
+  localparam int XOF_SAMPLE_LATENCY = 262;  // o_done
+  localparam int XOF_DRAIN_LATENCY = 258;
+  localparam int XOF_COEF_START = 3;  // o_coef c in 3 + c
+  localparam int XOF_PERMUTE_CYCLES = 24;  // absorb to the next absorb, or to o_done of HASH
+  localparam int XOF_RHO_AFTER_WORD = 1;  // RHO done after its fourth word
+
   typedef enum logic [2:0] {
     XOF_RHO    = 3'd1,  // take rho from the next four words
     XOF_SAMPLE = 3'd2,  // fill one buffer with A-hat[row][column]

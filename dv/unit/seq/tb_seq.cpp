@@ -975,7 +975,7 @@ void check_enables(Bench& b, const ParamSet& p, const char* name) {
     if (issue.unit == XOF) {
       if (issue.text == "HASH") length = hash_latency(p) + 1;
       // rho comes from the keyslot in pairs of words, or from the G register in key generation
-      else if (issue.text == "RHO") length = b.opcode_ == OP_KEYGEN ? 6 : 10;
+      else if (issue.text == "RHO") length = b.opcode_ == OP_KEYGEN ? 6 : 9;
       else length = issue.text.rfind("SAMPLE", 0) == 0 ? 263 : 259;
     }
     if (issue.unit == DMA) {
@@ -1058,7 +1058,7 @@ void check_resources(Bench& b, const ParamSet& p, const char* name) {
         break;
       case XOF:
         free_at[u] = c + (starts(issue, "SAMPLE") ? 262 : starts(issue, "DRAIN") ? 258 :
-                          starts(issue, "RHO") ? (b.opcode_ == OP_KEYGEN ? 5 : 9) : hash_latency(p));
+                          starts(issue, "RHO") ? (b.opcode_ == OP_KEYGEN ? 5 : 8) : hash_latency(p));
         break;
       case DMA:
       case RNG:
