@@ -16,7 +16,7 @@ CXXFLAGS := -O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/common
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Werror-USERFATAL -Wno-lint -Wno-style -O3 -f $(CURDIR)/rtl/lint/waivers.f
 
-.PHONY: all ci lint elab test formal mutants seq-rom clean
+.PHONY: all ci lint elab test formal mutants seq-rom seq-enables clean
 all: lint elab test
 
 # The test count closes the output, so the tests run last.
@@ -39,6 +39,10 @@ $(BUILD)/seq_rom/dhk_seq_rom_pkg.sv: $(filter-out $(SEQ_ROM),$(SEQ_ROM_SRC))
 
 seq-rom: $(BUILD)/seq_rom/dhk_seq_rom_pkg.sv
 	cp $< $(SEQ_ROM)
+
+# Enabled cycles of every unit in one job of every program, the table in doc/architecture.rst
+seq-enables:
+	@python3 $(SEQ_ROM_GEN) --enables
 
 $(BUILD)/lint/seq_rom.ok: $(BUILD)/seq_rom/dhk_seq_rom_pkg.sv $(SEQ_ROM)
 	@mkdir -p $(dir $@)

@@ -543,6 +543,52 @@ nothing is queued or outstanding every other clock is stopped and every RAM
 is idle. During reset every gate is forced open so that the synchronous reset
 reaches every flop.
 
+Every gate of a unit below ``dhk_seq`` takes its bit of ``o_unit_en`` as it is,
+and no enable rule lives in the glue of ``dhk_top``. The rules are these:
+
+* A command enables its unit from its issue cycle for the enable count of its
+  step, and a command that runs until its done (a DMA transfer, a reseed or
+  secret draw, a keyslot load or key output) up to and including the done.
+* A keyslot read stays enabled until its last beat has left, so that its valid
+  falls (259 cycles for KS_READ_T, 11 for KS_READ_RHO and KS_READ_HEK).
+* K reaches ``dhk_keyslot`` from ``dhk_pams`` or from G without a command of
+  its own, so the program issues KS_NOP with one enabled cycle at that beat.
+* ``dhk_rng`` is enabled in every cycle that allocates fresh bits and in the
+  cycle after it, because the consumer registers load at the end of the
+  allocation cycle and a CBD residue draw takes its second chunk in the next.
+* ``dhk_keyslot`` is also enabled while its ``o_busy`` is high and during the
+  reset sweep.
+
+``python3 rtl/seq/dhk_seq_rom_gen.py --enables`` (``make seq-enables``) prints
+the enabled cycles of each unit in one job from the program listing. We count
+from the cycle the job is taken to ``o_job_done``, with the memory policy for
+the K output. A figure with "+ W" is the fixed part only, because the unit is
+also enabled while a step of the load or output phase waits on memory, the
+entropy source, the key bus or a keyslot load from memory (``dhk_dma`` for
+every LOAD, WRITE and STORE_K, ``dhk_rng`` for RESEED and SECRET and for the
+keyslot draw of IMPORT, ``dhk_keyslot`` for IMPORT, LOAD_EK, FILL_Z and
+KEY_OUT). The units without "+ W" have the same figure in every job of a
+program. The keyslot figures leave out cycles in which only its ``o_busy``
+holds the enable.
+
+===========  =========  ======  =====  ======  =======  =====  ==========  =====  =========
+Program      dma        poly    pams   decode  mkeccak  xof    rng         cbd    keyslot
+===========  =========  ======  =====  ======  =======  =====  ==========  =====  =========
+ZEROIZE      0          0       0      0       0        0      0           0      362
+IMPORT-512   1,191 + W  0       0      0       0        179    3 + W       0      2 + W
+IMPORT-768   1,771 + W  0       0      0       0        254    3 + W       0      2 + W
+IMPORT-1024  2,351 + W  0       0      0       0        329    3 + W       0      2 + W
+DECAPS-512   1,688 + W  9,389   905    298     6,243    1,577  6,307 + W   3,658  1,071 + W
+DECAPS-768   2,262 + W  12,867  1,202  298     8,167    3,150  8,164 + W   4,280  1,590 + W
+DECAPS-1024  2,858 + W  17,340  1,499  298     10,542   5,249  10,430 + W  5,350  2,109 + W
+ENCAPS-512   1,454 + W  6,864   0      0       4,549    1,747  4,355 + W   3,658  521 + W
+ENCAPS-768   2,039 + W  9,609   0      0       5,628    3,395  5,446 + W   4,280  780 + W
+ENCAPS-1024  2,624 + W  13,349  0      0       7,157    5,569  6,903 + W   5,350  1,039 + W
+KEYGEN-512   667 + W    5,890   0      0       4,238    1,753  4,007 + W   3,036  1,083 + W
+KEYGEN-768   992 + W    8,631   0      0       4,868    3,401  4,804 + W   3,210  1,612 + W
+KEYGEN-1024  1,317 + W  12,578  0      0       6,398    5,575  6,329 + W   4,280  2,141 + W
+===========  =========  ======  =====  ======  =======  =====  ==========  =====  =========
+
 Verification hooks
 ------------------
 

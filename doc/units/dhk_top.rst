@@ -19,17 +19,18 @@ Clock enables
 
 dhk_host is the only unit on the free-running clock. Every other unit has its own
 dhk_clock_gate. i_test_en of every gate is the inverse of i_rst_n, so all gates are open
-while reset is asserted and the synchronous reset reaches every flop.
+while reset is asserted and the synchronous reset reaches every flop. The enables of the
+units below dhk_seq come from o_unit_en unchanged. The allocation cycles of dhk_rng, the
+last beat of a keyslot read and the K beat into dhk_keyslot are part of the schedule
+(see the enable rules in the architecture notes).
 
 ============  ===========================================================================
 Unit          Gate enable
 ============  ===========================================================================
 dhk_seq       o_seq_clk_en of dhk_host
 dhk_dma       o_dma_clk_en of dhk_host, which includes the DMA bit of o_unit_en
-dhk_rng       The RNG bit of o_unit_en, or any bit of o_rand_alloc, or an allocation in
-              the cycle before (``dhk_top_rng_enable``)
-dhk_keyslot   The KEYSLOT bit of o_unit_en, the same bit one cycle later, or a K beat on
-              i_key (``dhk_top_keyslot_enable``)
+dhk_rng       The RNG bit of o_unit_en
+dhk_keyslot   The KEYSLOT bit of o_unit_en
 dhk_poly      The POLY bit of o_unit_en
 dhk_pams      The PAMS bit of o_unit_en
 dhk_decode    The DECODE bit of o_unit_en
@@ -97,8 +98,6 @@ dhk_top_key_select         i_key of dhk_keyslot: the selection of dhk_pams in a
 dhk_top_key_hold           Holds the unmasked K of o_key_mem on i_key of dhk_dma until the
                            next DMA done
 dhk_top_job_op             Whether the running job is a decapsulation
-dhk_top_rng_enable         Clock enable of dhk_rng
-dhk_top_keyslot_enable     Clock enable of dhk_keyslot
 =========================  ================================================================
 
 The glue asserts what it assumes from the schedule:
@@ -113,7 +112,10 @@ The glue asserts what it assumes from the schedule:
 * the c field of a comparison arrives in the same cycle as its coefficient,
 * K-bar and K' are taken only into cleared registers, and a new unmasked K never
   arrives while the last one is still held,
-* each of dhk_xof and dhk_keyslot gets at most one word source in a cycle.
+* each of dhk_xof and dhk_keyslot gets at most one word source in a cycle,
+* XOF_RHO ends TOP_RHO_PAIR_DONE cycles after its command when rho comes in pairs from
+  KS_READ_RHO and TOP_RHO_WORDS_DONE cycles after it beside KS_FILL_RHO (dhk_seq_pkg),
+  since the sequencer ends the dhk_xof enable there.
 
 Boundary streams
 ----------------

@@ -62,8 +62,6 @@ rtl/pams/dhk_lane_core.sv
 rtl/pams/dhk_pams.sv
 rtl/decode/dhk_decode.sv
 rtl/top/dhk_top_job_op.sv
-rtl/top/dhk_top_rng_enable.sv
-rtl/top/dhk_top_keyslot_enable.sv
 rtl/top/dhk_top_key_take.sv
 rtl/top/dhk_top_keygen_words.sv
 rtl/top/dhk_top_lane_feed.sv

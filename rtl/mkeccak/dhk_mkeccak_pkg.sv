@@ -19,6 +19,8 @@ package dhk_mkeccak_pkg;
   localparam int MK_G_LATENCY = 275;  // o_done of G
   localparam int MK_G_RHO_LATENCY = 277;  // o_done of G with unmask_rho
   localparam int MK_CLEAR_LATENCY = 1;
+  localparam int MK_G_PERMUTE_START = 11;  // the permutation of G, in 11 r + t for round r
+  localparam int MK_PERMUTE_START = 19;  // the first permutation of J and PRF
   localparam int MK_SEED_START = 1;  // i_seed lane l sampled in 1 + l
   localparam int MK_BLOCK_CYCLES = 282;  // J and PRF block spacing, J done in 282 B + 1
   localparam int MK_PUB_START = 2;  // public word of slot s in block b in 282 b + s + 2

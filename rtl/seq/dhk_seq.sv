@@ -374,13 +374,28 @@ module dhk_seq
     end
   end
 
+  // dhk_rng loads the consumer registers at the end of every allocation cycle, and a CBD
+  // residue draw takes its second chunk in the cycle after, so both cycles are enabled.
+  logic draw;
+  logic drew_r;
+
+  assign draw = o_rand_alloc != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drew_r <= 1'b0;
+    end else begin
+      drew_r <= draw;
+    end
+  end
+
   always_comb begin
     o_unit_en = issue_r;
     for (int u = 0; u < UNITS; u++) begin
       if (busy_r[u] != '0) o_unit_en[u] = 1'b1;
     end
     if (dma_pending_r) o_unit_en[UNIT_DMA] = 1'b1;
-    if (rng_pending_r) o_unit_en[UNIT_RNG] = 1'b1;
+    if (rng_pending_r || draw || drew_r) o_unit_en[UNIT_RNG] = 1'b1;
     if (ks_pending_r || i_ks_busy || mode_r == MODE_SWEEP) o_unit_en[UNIT_KEYSLOT] = 1'b1;
   end
 

@@ -41,6 +41,7 @@ package dhk_seq_pkg;
   // GLUE TIMING of dhk_top, in cycles from an XOF_RHO command to its o_done
   localparam int TOP_RHO_PAIR_DONE = 8;  // rho paired from KS_READ_RHO, three cycles earlier
   localparam int TOP_RHO_WORDS_DONE = 5;  // rho from the register of G, beside KS_FILL_RHO
+  localparam int TOP_RHO_WORDS_LAST = 4;  // last rho word from that register, in cycles 1 to 4
   typedef logic [DELAY_W-1:0] delay_t;
   typedef logic [ENABLE_W-1:0] enable_len_t;
 

@@ -23,7 +23,7 @@ N = 256
 # read the same way, $bits of a "typedef logic [W-1:0]" type, parentheses and + - * /. A
 # name that cannot be found or evaluated stops the generator.
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-PACKAGES = ["pkg/dhk_pkg.sv", "seq/dhk_seq_pkg.sv", "poly/dhk_poly_pkg.sv", "dma/dhk_dma_pkg.sv", "xof/dhk_xof_pkg.sv",
+PACKAGES = ["pkg/dhk_pkg.sv", "lib/dhk_keccak_pkg.sv", "seq/dhk_seq_pkg.sv", "poly/dhk_poly_pkg.sv", "dma/dhk_dma_pkg.sv", "xof/dhk_xof_pkg.sv",
             "mkeccak/dhk_mkeccak_pkg.sv", "pams/dhk_lane_pkg.sv", "pams/dhk_pams_pkg.sv",
             "decode/dhk_decode_pkg.sv", "cbd/dhk_cbd_pkg.sv", "keyslot/dhk_keyslot_pkg.sv",
             "rng/dhk_rng_pkg.sv"]
@@ -116,7 +116,14 @@ KS_T_OUT = PKG["KS_T_START"]
 KS_Z_OUT = PKG["KS_Z_START"]
 KS_WORD_OUT = PKG["KS_WORD_START"]
 KS_FILL_WORDS_DONE = PKG["KS_FILL_WORDS_DONE"]
+KS_LOAD_DONE = PKG["KS_LOAD_DONE_AFTER_BEAT"]
 SEED_WORDS_32 = PKG["SEED_WORDS"]
+# A read stays enabled until its last beat has left, so that its valid falls
+KS_READ_ENABLE = dict(READ_S=max(KS_FREE["READ_S"], KS_S_OUT + N),
+                      READ_T=max(KS_FREE["READ_T"], KS_T_OUT + N),
+                      READ_Z=max(KS_FREE["READ_Z"], KS_Z_OUT + SEED_WORDS_32),
+                      READ_RHO=max(KS_FREE["READ_RHO"], KS_WORD_OUT + SEED_WORDS_32),
+                      READ_HEK=max(KS_FREE["READ_HEK"], KS_WORD_OUT + SEED_WORDS_32))
 
 # Fresh bits reach a consumer the cycle after they are allocated
 RNG_ALLOC_LEAD = PKG["RNG_ALLOC_LEAD"]
@@ -351,7 +358,7 @@ def decaps(pset):
 
     # J(z || c) runs alongside the transforms, once the buffer is no longer streamed to poly
     z_read = ready[k]
-    prog.at(z_read, "keyslot", KS_FREE["READ_Z"], op="KS_READ_Z", links=["j"])
+    prog.at(z_read, "keyslot", KS_READ_ENABLE["READ_Z"], op="KS_READ_Z", links=["j"])
     prog.draw(z_read, SEED_WORDS_32, keyslot=1)
     j_start = z_read + KS_Z_OUT + SEED_WORDS_32 - MK_SEED
     j_end = prog.at(j_start, "mkeccak", mk_j_latency(p["j_blocks"]) + 1, op="MK_J", links=["j"])
@@ -359,9 +366,9 @@ def decaps(pset):
 
     # rho for SampleNTT and h for G, read while the keyslot stores are free
     rho_read = z_read + KS_FREE["READ_Z"]
-    prog.at(rho_read, "keyslot", KS_FREE["READ_RHO"], op="KS_READ_RHO", links=["rho"])
+    prog.at(rho_read, "keyslot", KS_READ_ENABLE["READ_RHO"], op="KS_READ_RHO", links=["rho"])
     prog.at(rho_read + KS_WORD_OUT, "xof", XOF_RHO_ENABLE, op="XOF_RHO", links=["rho"])
-    prog.at(rho_read + KS_FREE["READ_RHO"], "keyslot", KS_FREE["READ_HEK"], op="KS_READ_HEK")
+    prog.at(rho_read + KS_FREE["READ_RHO"], "keyslot", KS_READ_ENABLE["READ_HEK"], op="KS_READ_HEK")
 
     t = 0
     for j in range(k):
@@ -369,7 +376,8 @@ def decaps(pset):
     for j in range(k):
         t = poly_free(prog, t)
         read_s = t + POLY_IN - KS_S_OUT
-        prog.at(read_s, "keyslot", KS_FREE["READ_S"], op="KS_READ_S", poly=j, links=["s%d" % j])
+        prog.at(read_s, "keyslot", KS_READ_ENABLE["READ_S"], op="KS_READ_S", poly=j,
+                links=["s%d" % j])
         prog.draw(read_s + KS_READ_S_DRAW, N, residues=3)
         t = poly(prog, t, "MUL", dst=4, src_b=j, accumulate=int(j > 0), stream="STREAM_KEYSLOT",
                  links=["s%d" % j])
@@ -408,6 +416,8 @@ def decaps(pset):
     # SELECT follows the last coefficient into the lane and gives K in 47 cycles
     select = last_store + POLY_OUT + N
     prog.at(select, "pams", PAMS_SELECT_LATENCY + 1, op="PAMS_OP_SELECT")
+    # K reaches i_key of dhk_keyslot without a command, so a NOP opens its enable for that cycle
+    prog.at(select + PAMS_SELECT_LATENCY, "keyslot", 1, op="KS_NOP")
     prog.draw(select, PAMS_SELECT_LATENCY, pams=1)
     prog.at(t, "poly", POLY_LATENCY["CLEAR"], op="POLY_CLEAR")
     prog.at(t, "decode", DECODE_CLEAR_ENABLE, op="DECODE_OP_CLEAR")
@@ -457,6 +467,7 @@ def encaps(pset):
     # G(m || H(ek)) gives K and r. Decompress_1(m) goes into slot 7 meanwhile.
     prog.segment("PHASE_COMPUTE")
     g_end = prog.at(0, "mkeccak", MK_G + 1, op="MK_G") - 1
+    prog.at(g_end, "keyslot", 1, op="KS_NOP")  # K of G into the keyslot
     sampler = Sampler(prog, g_end)
     ready_m = sampler.message(CBD_LEAD, 7)
 
@@ -622,7 +633,7 @@ def reencrypt(prog, p, t, ready_m, sampler, output, scratch):
     ready_e = sample(slot6_free, 2 * k, p["eta2"], 6)
     for j in range(k):
         t = poly_free(prog, t)
-        prog.at(t + POLY_IN - KS_T_OUT, "keyslot", KS_FREE["READ_T"], op="KS_READ_T", poly=j,
+        prog.at(t + POLY_IN - KS_T_OUT, "keyslot", KS_READ_ENABLE["READ_T"], op="KS_READ_T", poly=j,
                 scratch=scratch, links=["t%d" % j])
         t = poly(prog, t, "MUL", dst=4, src_b=j, accumulate=int(j > 0), stream="STREAM_KEYSLOT_PUB",
                  links=["t%d" % j])
@@ -816,8 +827,7 @@ def poly_slots(fields):
 
 
 # Each channel of dhk_poly runs one command at a time, and a load never shares a slot with
-# the command beside it. The dhk_poly enable of each command is stretched over whatever
-# still runs on the other channel, because the sequencer reloads one counter a unit.
+# the command beside it.
 def poly_channels(prog):
     for segment in prog.segments:
         commands = sorted((c for c in segment.commands if c[1] == "poly"), key=lambda c: c[0])
@@ -830,13 +840,111 @@ def poly_channels(prog):
                 assert load_first != load_second, (prog.name, prog.pset, first[0], second[0])
                 assert not poly_slots(first[2]) & poly_slots(second[2]), \
                     (prog.name, prog.pset, first[0], second[0])
-        ends = 0
+
+
+# The sequencer reloads one enable counter a unit, so the enable of each command is
+# stretched over whatever an earlier command of the same unit still needs, such as a
+# command on the other channel of dhk_poly.
+def stretch_enables(prog):
+    for segment in prog.segments:
         stretched = {}
-        for command in commands:
-            stretched[id(command)] = max(command[3], ends - command[0])
-            ends = max(ends, command[0] + command[3])
+        for unit in UNITS:
+            ends = 0
+            for command in sorted((c for c in segment.commands if c[1] == unit), key=lambda c: c[0]):
+                if command[3] == 0:
+                    continue
+                stretched[id(command)] = max(command[3], ends - command[0])
+                ends = max(ends, command[0] + command[3])
         segment.commands = [c[:3] + (stretched[id(c)],) + c[4:] if id(c) in stretched else c
                             for c in segment.commands]
+
+
+# ENABLE FIGURES
+# Cycle of o_done of a command that runs until its done, or None where it waits on memory,
+# the entropy source, the key bus or a load from memory.
+def done_cycle(cycle, unit, fields):
+    op = fields["op"]
+    if op == "DMA_STREAM":
+        return cycle + DMA_ITEM + fields["count"] - 1
+    if op == "DMA_PACK" and fields["format"] == "FMT_WORD":
+        return cycle + PKG["TOP_RHO_WORDS_LAST"] + PKG["PACK_DONE_LATENCY"]
+    if op == "DMA_PACK":
+        return cycle + DMA_PACK_DONE
+    if op == "KS_FILL_S":
+        return cycle + POLY_OUT + N - 1 + KS_LOAD_DONE
+    if op == "KS_FILL_T":
+        return cycle + POLY_PUB_OUT + N - 1 + KS_LOAD_DONE
+    if op in ("KS_FILL_RHO", "KS_FILL_HEK"):
+        return cycle + KS_FILL_WORDS_DONE
+    return None
+
+
+# Fresh-bit requests of dhk_mkeccak, in cycles from its command: P + 11 r + t for each
+# permutation starting in P, round r and t below 8
+def mk_requests(cycle, fields, pset):
+    op = fields["op"]
+    gap = fields.get("lane_gap", 0) + 1
+    if op == "MK_G":
+        starts = [PKG["MK_G_PERMUTE_START"]]
+    elif op == "MK_J":
+        starts = [MK_BLOCK * block + PKG["MK_PERMUTE_START"] for block in range(PSETS[pset]["j_blocks"])]
+    elif op == "MK_PRF":
+        starts = [PKG["MK_PERMUTE_START"]]
+        if fields.get("eta3"):
+            starts.append(MK_PRF_FIRST_LANE + (PKG["MK_PRF_SPLIT_LANE"] - 1) * gap)
+    else:
+        starts = []
+    return {cycle + start + PKG["ROUND_STEPS"] * r + t for start in starts
+            for r in range(PKG["ROUNDS"]) for t in range(PKG["CHI_GROUPS"])}
+
+
+# Enabled cycles of each unit in one job of a program: a fixed count, and whether the unit
+# is also enabled while a step waits. dhk_rng is enabled in every cycle that allocates
+# fresh bits and in the cycle after it.
+def enable_figures(prog):
+    fixed = dict((unit, 0) for unit in UNITS)
+    waits = dict((unit, False) for unit in UNITS)
+    for segment in prog.segments:
+        cycles = dict((unit, set()) for unit in UNITS)
+        for cycle, unit, fields, enable, cond, _ in segment.commands:
+            if cond == "COND_TARGET":
+                continue
+            if enable:
+                cycles[unit] |= set(range(cycle, cycle + enable))
+                continue
+            done = done_cycle(cycle, unit, fields)
+            cycles[unit] |= set(range(cycle, cycle + 1 if done is None else done + 1))
+            waits[unit] |= done is None
+        draws = set()
+        for cycle, length, draw in segment.draws:
+            if length == 0:
+                waits["rng"] = True
+                continue
+            draws |= set(range(cycle, cycle + length, 2 if draw["alternate"] else 1))
+        for cycle, unit, fields, _, _, _ in segment.commands:
+            if unit == "mkeccak":
+                draws |= mk_requests(cycle, fields, prog.pset)
+        cycles["rng"] |= draws | {cycle + 1 for cycle in draws}
+        for unit in UNITS:
+            fixed[unit] += len(cycles[unit])
+    return fixed, waits
+
+
+def enable_table(programs):
+    rows = [["Program"] + UNITS]
+    for prog in programs:
+        if prog.name in ("SWEEP", "CLEAR"):
+            continue
+        fixed, waits = enable_figures(prog)
+        name = prog.name if prog.name == "ZEROIZE" else "%s-%d" % (prog.name, prog.pset)
+        rows.append([name] + ["{:,}".format(fixed[u]) + (" + W" if waits[u] else "") for u in UNITS])
+    widths = [max(len(row[column]) for row in rows) for column in range(len(rows[0]))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(cell.ljust(width) for cell, width in zip(rows[0], widths)).rstrip(), rule]
+    for row in rows[1:]:
+        lines.append("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    lines.append(rule)
+    return "\n".join(lines) + "\n"
 
 
 def cycles_of(prog):
@@ -888,6 +996,7 @@ def emit(programs, out):
     for prog in programs:
         check_cbd_draws(prog)
         poly_channels(prog)
+        stretch_enables(prog)
         starts.append((prog, len(entries)))
         entries.extend(steps_of(prog))
     addr_w = max(1, (len(entries) - 1).bit_length())
@@ -975,6 +1084,13 @@ def main():
         programs.append(encaps(pset))
     for pset in (512, 768, 1024):
         programs.append(keygen(pset))
+    if sys.argv[1] == "--enables":
+        for prog in programs:
+            check_cbd_draws(prog)
+            poly_channels(prog)
+            stretch_enables(prog)
+        sys.stdout.write(enable_table(programs))
+        return
     with open(sys.argv[1], "w") as out:
         emit(programs, out)
     for prog in programs:

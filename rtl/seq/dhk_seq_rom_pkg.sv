@@ -13,7 +13,7 @@ package dhk_seq_rom_pkg;
   import dhk_decode_pkg::*;
   import dhk_seq_pkg::*;
 
-  localparam int unsigned STEPS = 1050;
+  localparam int unsigned STEPS = 1053;
   localparam int unsigned STEP_ADDR_W = 11;
   typedef logic [STEP_ADDR_W-1:0] step_addr_t;
 
@@ -24,14 +24,14 @@ package dhk_seq_rom_pkg;
   localparam step_addr_t START_IMPORT_768 = 11'd27;
   localparam step_addr_t START_IMPORT_1024 = 11'd54;
   localparam step_addr_t START_DECAPS_512 = 11'd86;
-  localparam step_addr_t START_DECAPS_768 = 11'd181;
-  localparam step_addr_t START_DECAPS_1024 = 11'd311;
-  localparam step_addr_t START_ENCAPS_512 = 11'd481;
-  localparam step_addr_t START_ENCAPS_768 = 11'd555;
-  localparam step_addr_t START_ENCAPS_1024 = 11'd656;
-  localparam step_addr_t START_KEYGEN_512 = 11'd790;
-  localparam step_addr_t START_KEYGEN_768 = 11'd850;
-  localparam step_addr_t START_KEYGEN_1024 = 11'd934;
+  localparam step_addr_t START_DECAPS_768 = 11'd182;
+  localparam step_addr_t START_DECAPS_1024 = 11'd313;
+  localparam step_addr_t START_ENCAPS_512 = 11'd484;
+  localparam step_addr_t START_ENCAPS_768 = 11'd558;
+  localparam step_addr_t START_ENCAPS_1024 = 11'd659;
+  localparam step_addr_t START_KEYGEN_512 = 11'd793;
+  localparam step_addr_t START_KEYGEN_768 = 11'd853;
+  localparam step_addr_t START_KEYGEN_1024 = 11'd937;
 
   function automatic step_addr_t program_start(program_e prog, pset_e pset);
     program_start = START_CLEAR_512;
@@ -1923,7 +1923,7 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd10, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_RHO, scratch: 1'd0, poly: 2'd0};
       end
       11'd100: begin
@@ -1965,7 +1965,7 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd268;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd10, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_HEK, scratch: 1'd0, poly: 2'd0};
       end
       11'd103: begin
@@ -3096,7 +3096,7 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd28;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd0};
       end
       11'd164: begin
@@ -3181,7 +3181,7 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd236;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd1};
       end
       11'd169: begin
@@ -3355,7 +3355,7 @@ package dhk_seq_rom_pkg;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
         step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd66;
+        step_at.delay = 13'd45;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000001010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd66, 13'd0};
@@ -3374,6 +3374,17 @@ package dhk_seq_rom_pkg;
       11'd178: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd21;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b100000000;
+        step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.keyslot = '{op: KS_NOP, scratch: 1'd0, poly: 2'd0};
+      end
+      11'd179: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
         step_at.wait_on = WAIT_KEYSLOT;
         step_at.delay = 13'd1;
@@ -3382,7 +3393,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
-      11'd179: begin
+      11'd180: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -3394,7 +3405,7 @@ package dhk_seq_rom_pkg;
         step_at.pams = '{op: PAMS_OP_CLEAR, d: 4'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
-      11'd180: begin
+      11'd181: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -3414,7 +3425,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd181: begin
+      11'd182: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -3425,7 +3436,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
-      11'd182: begin
+      11'd183: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -3445,7 +3456,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd183: begin
+      11'd184: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -3455,7 +3466,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
       end
-      11'd184: begin
+      11'd185: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -3475,7 +3486,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd185: begin
+      11'd186: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3495,7 +3506,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_POLY
         };
       end
-      11'd186: begin
+      11'd187: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -3515,7 +3526,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd187: begin
+      11'd188: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3535,7 +3546,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd188: begin
+      11'd189: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3555,7 +3566,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_POLY
         };
       end
-      11'd189: begin
+      11'd190: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -3575,7 +3586,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd190: begin
+      11'd191: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3595,7 +3606,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_POLY
         };
       end
-      11'd191: begin
+      11'd192: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -3615,7 +3626,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd192: begin
+      11'd193: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -3635,7 +3646,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd193: begin
+      11'd194: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3655,7 +3666,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_POLY
         };
       end
-      11'd194: begin
+      11'd195: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -3679,7 +3690,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd195: begin
+      11'd196: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3697,7 +3708,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd196: begin
+      11'd197: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3705,10 +3716,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd10, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_RHO, scratch: 1'd0, poly: 2'd0};
       end
-      11'd197: begin
+      11'd198: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3728,7 +3739,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd198: begin
+      11'd199: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3739,7 +3750,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd9, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_RHO, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd199: begin
+      11'd200: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3747,10 +3758,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd103;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd10, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_HEK, scratch: 1'd0, poly: 2'd0};
       end
-      11'd200: begin
+      11'd201: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3770,7 +3781,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd201: begin
+      11'd202: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3790,7 +3801,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd202: begin
+      11'd203: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3810,7 +3821,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd203: begin
+      11'd204: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3830,7 +3841,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd204: begin
+      11'd205: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3841,7 +3852,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd0};
       end
-      11'd205: begin
+      11'd206: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3864,7 +3875,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd206: begin
+      11'd207: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3884,7 +3895,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd207: begin
+      11'd208: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3904,7 +3915,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd208: begin
+      11'd209: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3915,7 +3926,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd1};
       end
-      11'd209: begin
+      11'd210: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3938,7 +3949,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd210: begin
+      11'd211: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3958,7 +3969,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd211: begin
+      11'd212: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3969,7 +3980,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd2};
       end
-      11'd212: begin
+      11'd213: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -3992,7 +4003,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd213: begin
+      11'd214: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4012,7 +4023,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd214: begin
+      11'd215: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4032,7 +4043,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd215: begin
+      11'd216: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4052,7 +4063,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd216: begin
+      11'd217: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4072,7 +4083,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd217: begin
+      11'd218: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4092,7 +4103,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd218: begin
+      11'd219: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4113,7 +4124,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.decode = '{op: DECODE_OP_START};
       end
-      11'd219: begin
+      11'd220: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4136,7 +4147,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd220: begin
+      11'd221: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4156,7 +4167,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd221: begin
+      11'd222: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4167,7 +4178,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_MESSAGE, eta3: 1'd0};
       end
-      11'd222: begin
+      11'd223: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4190,7 +4201,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd223: begin
+      11'd224: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4210,7 +4221,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd224: begin
+      11'd225: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4230,7 +4241,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd225: begin
+      11'd226: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -4248,7 +4259,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd226: begin
+      11'd227: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -4266,7 +4277,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd227: begin
+      11'd228: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4277,7 +4288,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd228: begin
+      11'd229: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4300,7 +4311,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd229: begin
+      11'd230: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4320,7 +4331,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd230: begin
+      11'd231: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -4338,7 +4349,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd231: begin
+      11'd232: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4358,7 +4369,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd232: begin
+      11'd233: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4369,7 +4380,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd233: begin
+      11'd234: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4392,7 +4403,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd234: begin
+      11'd235: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4412,7 +4423,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd235: begin
+      11'd236: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -4430,7 +4441,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd236: begin
+      11'd237: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4450,7 +4461,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd237: begin
+      11'd238: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4461,7 +4472,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd238: begin
+      11'd239: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4484,7 +4495,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd239: begin
+      11'd240: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4504,7 +4515,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd240: begin
+      11'd241: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -4522,7 +4533,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd241: begin
+      11'd242: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4542,7 +4553,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd242: begin
+      11'd243: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4553,7 +4564,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd243: begin
+      11'd244: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4564,7 +4575,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd244: begin
+      11'd245: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4587,7 +4598,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd245: begin
+      11'd246: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4607,7 +4618,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd246: begin
+      11'd247: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4627,7 +4638,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd247: begin
+      11'd248: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4638,7 +4649,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
-      11'd248: begin
+      11'd249: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4658,7 +4669,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd249: begin
+      11'd250: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4669,7 +4680,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd1};
       end
-      11'd250: begin
+      11'd251: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4689,7 +4700,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd251: begin
+      11'd252: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4700,7 +4711,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd252: begin
+      11'd253: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -4720,7 +4731,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd253: begin
+      11'd254: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -4740,7 +4751,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd254: begin
+      11'd255: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -4761,7 +4772,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.pams = '{op: PAMS_OP_BEGIN, d: 4'd10};
       end
-      11'd255: begin
+      11'd256: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4781,7 +4792,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_PAMS
         };
       end
-      11'd256: begin
+      11'd257: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -4804,7 +4815,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd257: begin
+      11'd258: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -4815,7 +4826,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd0};
       end
-      11'd258: begin
+      11'd259: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4833,7 +4844,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd259: begin
+      11'd260: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4853,7 +4864,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd260: begin
+      11'd261: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4864,7 +4875,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
-      11'd261: begin
+      11'd262: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4875,7 +4886,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd262: begin
+      11'd263: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4898,7 +4909,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd263: begin
+      11'd264: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4918,7 +4929,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd264: begin
+      11'd265: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4938,7 +4949,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd265: begin
+      11'd266: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4949,7 +4960,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd266: begin
+      11'd267: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4969,7 +4980,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd267: begin
+      11'd268: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -4980,7 +4991,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd268: begin
+      11'd269: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5000,7 +5011,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd269: begin
+      11'd270: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5020,7 +5031,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd270: begin
+      11'd271: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5041,7 +5052,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.pams = '{op: PAMS_OP_WIDTH, d: 4'd10};
       end
-      11'd271: begin
+      11'd272: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5061,7 +5072,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_PAMS
         };
       end
-      11'd272: begin
+      11'd273: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5084,7 +5095,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd273: begin
+      11'd274: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5095,7 +5106,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd0};
       end
-      11'd274: begin
+      11'd275: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5113,7 +5124,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd275: begin
+      11'd276: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5133,7 +5144,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd276: begin
+      11'd277: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5144,7 +5155,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
-      11'd277: begin
+      11'd278: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5155,7 +5166,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd278: begin
+      11'd279: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5178,7 +5189,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd279: begin
+      11'd280: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5198,7 +5209,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd280: begin
+      11'd281: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5218,7 +5229,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd281: begin
+      11'd282: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5229,7 +5240,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd282: begin
+      11'd283: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5249,7 +5260,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd283: begin
+      11'd284: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5260,7 +5271,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd284: begin
+      11'd285: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5280,7 +5291,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd285: begin
+      11'd286: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5300,7 +5311,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd286: begin
+      11'd287: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5321,7 +5332,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.pams = '{op: PAMS_OP_WIDTH, d: 4'd10};
       end
-      11'd287: begin
+      11'd288: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5341,7 +5352,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_PAMS
         };
       end
-      11'd288: begin
+      11'd289: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5364,7 +5375,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd289: begin
+      11'd290: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5382,7 +5393,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd290: begin
+      11'd291: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5402,7 +5413,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd291: begin
+      11'd292: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5410,10 +5421,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd28;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd0};
       end
-      11'd292: begin
+      11'd293: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5424,7 +5435,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd293: begin
+      11'd294: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5447,7 +5458,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd294: begin
+      11'd295: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5467,7 +5478,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd295: begin
+      11'd296: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5487,7 +5498,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd296: begin
+      11'd297: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5495,10 +5506,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd236;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd1};
       end
-      11'd297: begin
+      11'd298: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5516,7 +5527,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd298: begin
+      11'd299: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5536,7 +5547,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd299: begin
+      11'd300: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5544,10 +5555,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd269;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd2};
       end
-      11'd300: begin
+      11'd301: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5567,7 +5578,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd301: begin
+      11'd302: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5587,7 +5598,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd302: begin
+      11'd303: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5607,7 +5618,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd303: begin
+      11'd304: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5628,7 +5639,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.pams = '{op: PAMS_OP_WIDTH, d: 4'd4};
       end
-      11'd304: begin
+      11'd305: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5648,7 +5659,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_PAMS
         };
       end
-      11'd305: begin
+      11'd306: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5671,7 +5682,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd306: begin
+      11'd307: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5695,12 +5706,12 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd307: begin
+      11'd308: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
         step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd66;
+        step_at.delay = 13'd45;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000001010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd66, 13'd0};
@@ -5716,7 +5727,18 @@ package dhk_seq_rom_pkg;
         };
         step_at.decode = '{op: DECODE_OP_CLEAR};
       end
-      11'd308: begin
+      11'd309: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b1;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd21;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b100000000;
+        step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.keyslot = '{op: KS_NOP, scratch: 1'd0, poly: 2'd0};
+      end
+      11'd310: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -5727,7 +5749,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
-      11'd309: begin
+      11'd311: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -5739,7 +5761,7 @@ package dhk_seq_rom_pkg;
         step_at.pams = '{op: PAMS_OP_CLEAR, d: 4'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
-      11'd310: begin
+      11'd312: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -5759,7 +5781,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd311: begin
+      11'd313: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -5770,7 +5792,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
-      11'd312: begin
+      11'd314: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -5790,7 +5812,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd313: begin
+      11'd315: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -5800,7 +5822,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
       end
-      11'd314: begin
+      11'd316: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5820,7 +5842,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd315: begin
+      11'd317: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5840,7 +5862,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_POLY
         };
       end
-      11'd316: begin
+      11'd318: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5860,7 +5882,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd317: begin
+      11'd319: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5880,7 +5902,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd318: begin
+      11'd320: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5900,7 +5922,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_POLY
         };
       end
-      11'd319: begin
+      11'd321: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5920,7 +5942,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd320: begin
+      11'd322: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -5940,7 +5962,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_POLY
         };
       end
-      11'd321: begin
+      11'd323: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5960,7 +5982,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd322: begin
+      11'd324: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -5980,7 +6002,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd323: begin
+      11'd325: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6000,7 +6022,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_POLY
         };
       end
-      11'd324: begin
+      11'd326: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -6020,7 +6042,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd325: begin
+      11'd327: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6040,7 +6062,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_POLY
         };
       end
-      11'd326: begin
+      11'd328: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -6060,7 +6082,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd327: begin
+      11'd329: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -6084,7 +6106,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd328: begin
+      11'd330: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6102,7 +6124,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd329: begin
+      11'd331: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6110,10 +6132,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd10, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_RHO, scratch: 1'd0, poly: 2'd0};
       end
-      11'd330: begin
+      11'd332: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6133,7 +6155,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd331: begin
+      11'd333: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6144,7 +6166,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd9, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_RHO, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd332: begin
+      11'd334: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6152,10 +6174,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd268;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd10, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_HEK, scratch: 1'd0, poly: 2'd0};
       end
-      11'd333: begin
+      11'd335: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6175,7 +6197,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd334: begin
+      11'd336: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6195,7 +6217,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd335: begin
+      11'd337: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6215,7 +6237,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd336: begin
+      11'd338: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6235,7 +6257,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd337: begin
+      11'd339: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6246,7 +6268,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd0};
       end
-      11'd338: begin
+      11'd340: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6269,7 +6291,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd339: begin
+      11'd341: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6289,7 +6311,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd340: begin
+      11'd342: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6309,7 +6331,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd341: begin
+      11'd343: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6320,7 +6342,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd1};
       end
-      11'd342: begin
+      11'd344: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6343,7 +6365,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd343: begin
+      11'd345: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6363,7 +6385,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd344: begin
+      11'd346: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6383,7 +6405,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd345: begin
+      11'd347: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6394,7 +6416,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd2};
       end
-      11'd346: begin
+      11'd348: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6417,7 +6439,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd347: begin
+      11'd349: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6437,7 +6459,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd348: begin
+      11'd350: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6457,7 +6479,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd349: begin
+      11'd351: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6468,7 +6490,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd3};
       end
-      11'd350: begin
+      11'd352: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6491,7 +6513,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd351: begin
+      11'd353: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6511,7 +6533,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd352: begin
+      11'd354: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6531,7 +6553,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd353: begin
+      11'd355: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6551,7 +6573,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd354: begin
+      11'd356: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6571,7 +6593,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd355: begin
+      11'd357: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6591,7 +6613,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd356: begin
+      11'd358: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6612,7 +6634,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.decode = '{op: DECODE_OP_START};
       end
-      11'd357: begin
+      11'd359: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6635,7 +6657,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd358: begin
+      11'd360: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6655,7 +6677,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd359: begin
+      11'd361: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6666,7 +6688,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_MESSAGE, eta3: 1'd0};
       end
-      11'd360: begin
+      11'd362: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6689,7 +6711,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd361: begin
+      11'd363: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6709,7 +6731,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd362: begin
+      11'd364: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6729,7 +6751,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd363: begin
+      11'd365: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6749,7 +6771,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_MKECCAK
         };
       end
-      11'd364: begin
+      11'd366: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -6767,7 +6789,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd365: begin
+      11'd367: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -6785,7 +6807,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd366: begin
+      11'd368: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6796,7 +6818,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd367: begin
+      11'd369: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6819,7 +6841,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd368: begin
+      11'd370: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6839,7 +6861,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd369: begin
+      11'd371: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -6857,7 +6879,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd370: begin
+      11'd372: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6877,7 +6899,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd371: begin
+      11'd373: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6888,7 +6910,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd372: begin
+      11'd374: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6911,7 +6933,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd373: begin
+      11'd375: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6931,7 +6953,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd374: begin
+      11'd376: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -6949,7 +6971,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd375: begin
+      11'd377: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6969,7 +6991,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd376: begin
+      11'd378: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -6980,7 +7002,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd377: begin
+      11'd379: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7003,7 +7025,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd378: begin
+      11'd380: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7023,7 +7045,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd379: begin
+      11'd381: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7041,7 +7063,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd380: begin
+      11'd382: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7061,7 +7083,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd381: begin
+      11'd383: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7072,7 +7094,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd382: begin
+      11'd384: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7095,7 +7117,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd383: begin
+      11'd385: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7115,7 +7137,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd384: begin
+      11'd386: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7133,7 +7155,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd385: begin
+      11'd387: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7153,7 +7175,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd386: begin
+      11'd388: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7164,7 +7186,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd387: begin
+      11'd389: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7175,7 +7197,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd388: begin
+      11'd390: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7198,7 +7220,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd389: begin
+      11'd391: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7218,7 +7240,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd390: begin
+      11'd392: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7238,7 +7260,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd391: begin
+      11'd393: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7249,7 +7271,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
-      11'd392: begin
+      11'd394: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7269,7 +7291,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd393: begin
+      11'd395: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7280,7 +7302,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd1};
       end
-      11'd394: begin
+      11'd396: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7300,7 +7322,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd395: begin
+      11'd397: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7311,7 +7333,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
-      11'd396: begin
+      11'd398: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7331,7 +7353,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd397: begin
+      11'd399: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7342,7 +7364,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd398: begin
+      11'd400: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7362,7 +7384,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd399: begin
+      11'd401: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7382,7 +7404,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd400: begin
+      11'd402: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7403,7 +7425,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.pams = '{op: PAMS_OP_BEGIN, d: 4'd11};
       end
-      11'd401: begin
+      11'd403: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7423,7 +7445,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_PAMS
         };
       end
-      11'd402: begin
+      11'd404: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7446,7 +7468,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd403: begin
+      11'd405: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7457,7 +7479,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd0, drain: 1'd0};
       end
-      11'd404: begin
+      11'd406: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7475,7 +7497,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd405: begin
+      11'd407: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7495,7 +7517,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd406: begin
+      11'd408: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7506,7 +7528,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd407: begin
+      11'd409: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7517,7 +7539,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd408: begin
+      11'd410: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7540,7 +7562,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd409: begin
+      11'd411: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7560,7 +7582,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd410: begin
+      11'd412: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7580,7 +7602,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd411: begin
+      11'd413: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7591,7 +7613,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
-      11'd412: begin
+      11'd414: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7611,7 +7633,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd413: begin
+      11'd415: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7622,7 +7644,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd414: begin
+      11'd416: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7642,7 +7664,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd415: begin
+      11'd417: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7653,7 +7675,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd416: begin
+      11'd418: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7673,7 +7695,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd417: begin
+      11'd419: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7693,7 +7715,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd418: begin
+      11'd420: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7714,7 +7736,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.pams = '{op: PAMS_OP_WIDTH, d: 4'd11};
       end
-      11'd419: begin
+      11'd421: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7734,7 +7756,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_PAMS
         };
       end
-      11'd420: begin
+      11'd422: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7757,7 +7779,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd421: begin
+      11'd423: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7768,7 +7790,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd0};
       end
-      11'd422: begin
+      11'd424: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7786,7 +7808,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd423: begin
+      11'd425: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7806,7 +7828,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd424: begin
+      11'd426: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7817,7 +7839,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
-      11'd425: begin
+      11'd427: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7828,7 +7850,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd426: begin
+      11'd428: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7851,7 +7873,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd427: begin
+      11'd429: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7871,7 +7893,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd428: begin
+      11'd430: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7891,7 +7913,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd429: begin
+      11'd431: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7902,7 +7924,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd430: begin
+      11'd432: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7922,7 +7944,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd431: begin
+      11'd433: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7933,7 +7955,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
-      11'd432: begin
+      11'd434: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7953,7 +7975,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd433: begin
+      11'd435: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -7964,7 +7986,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd434: begin
+      11'd436: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -7984,7 +8006,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd435: begin
+      11'd437: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8004,7 +8026,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd436: begin
+      11'd438: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8025,7 +8047,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.pams = '{op: PAMS_OP_WIDTH, d: 4'd11};
       end
-      11'd437: begin
+      11'd439: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8045,7 +8067,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_PAMS
         };
       end
-      11'd438: begin
+      11'd440: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8068,7 +8090,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd439: begin
+      11'd441: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8079,7 +8101,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd3, buffer: 1'd0, drain: 1'd0};
       end
-      11'd440: begin
+      11'd442: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8097,7 +8119,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd441: begin
+      11'd443: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8117,7 +8139,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd442: begin
+      11'd444: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8128,7 +8150,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd443: begin
+      11'd445: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8139,7 +8161,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd444: begin
+      11'd446: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8162,7 +8184,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd445: begin
+      11'd447: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8182,7 +8204,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd446: begin
+      11'd448: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8202,7 +8224,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd447: begin
+      11'd449: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8213,7 +8235,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd3, buffer: 1'd0, drain: 1'd1};
       end
-      11'd448: begin
+      11'd450: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8233,7 +8255,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd449: begin
+      11'd451: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8244,7 +8266,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd450: begin
+      11'd452: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8264,7 +8286,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd451: begin
+      11'd453: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8275,7 +8297,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd452: begin
+      11'd454: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8295,7 +8317,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd453: begin
+      11'd455: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8315,7 +8337,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd454: begin
+      11'd456: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8336,7 +8358,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.pams = '{op: PAMS_OP_WIDTH, d: 4'd11};
       end
-      11'd455: begin
+      11'd457: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8356,7 +8378,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_PAMS
         };
       end
-      11'd456: begin
+      11'd458: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8379,7 +8401,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd457: begin
+      11'd459: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8397,7 +8419,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd458: begin
+      11'd460: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8417,7 +8439,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd459: begin
+      11'd461: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8425,10 +8447,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd28;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd0};
       end
-      11'd460: begin
+      11'd462: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8439,7 +8461,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd461: begin
+      11'd463: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8462,7 +8484,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd462: begin
+      11'd464: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8482,7 +8504,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd463: begin
+      11'd465: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8502,7 +8524,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd464: begin
+      11'd466: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8510,10 +8532,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd236;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd1};
       end
-      11'd465: begin
+      11'd467: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8531,7 +8553,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd466: begin
+      11'd468: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8551,7 +8573,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd467: begin
+      11'd469: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8559,10 +8581,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd269;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd2};
       end
-      11'd468: begin
+      11'd470: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8582,7 +8604,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd469: begin
+      11'd471: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8590,10 +8612,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd269;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd3};
       end
-      11'd470: begin
+      11'd472: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8613,7 +8635,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd471: begin
+      11'd473: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8633,7 +8655,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd472: begin
+      11'd474: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8653,7 +8675,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd473: begin
+      11'd475: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8674,7 +8696,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.pams = '{op: PAMS_OP_WIDTH, d: 4'd5};
       end
-      11'd474: begin
+      11'd476: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -8694,7 +8716,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_PAMS
         };
       end
-      11'd475: begin
+      11'd477: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8717,7 +8739,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd476: begin
+      11'd478: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -8741,12 +8763,12 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd477: begin
+      11'd479: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
         step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd66;
+        step_at.delay = 13'd45;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000001010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd66, 13'd0};
@@ -8762,7 +8784,18 @@ package dhk_seq_rom_pkg;
         };
         step_at.decode = '{op: DECODE_OP_CLEAR};
       end
-      11'd478: begin
+      11'd480: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b1;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd21;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b100000000;
+        step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.keyslot = '{op: KS_NOP, scratch: 1'd0, poly: 2'd0};
+      end
+      11'd481: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -8773,7 +8806,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
-      11'd479: begin
+      11'd482: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -8785,7 +8818,7 @@ package dhk_seq_rom_pkg;
         step_at.pams = '{op: PAMS_OP_CLEAR, d: 4'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
-      11'd480: begin
+      11'd483: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -8805,7 +8838,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd481: begin
+      11'd484: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -8816,7 +8849,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
-      11'd482: begin
+      11'd485: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -8836,7 +8869,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd483: begin
+      11'd486: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -8846,7 +8879,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
       end
-      11'd484: begin
+      11'd487: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -8857,7 +8890,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_SECRET, pair: 1'd0};
       end
-      11'd485: begin
+      11'd488: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -8868,7 +8901,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_LOAD_EK, scratch: 1'd1, poly: 2'd0};
       end
-      11'd486: begin
+      11'd489: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -8888,7 +8921,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd487: begin
+      11'd490: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -8908,7 +8941,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd488: begin
+      11'd491: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -8928,7 +8961,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd489: begin
+      11'd492: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -8938,7 +8971,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
       end
-      11'd490: begin
+      11'd493: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -8949,7 +8982,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd179, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd491: begin
+      11'd494: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -8969,7 +9002,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd492: begin
+      11'd495: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -8989,7 +9022,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd493: begin
+      11'd496: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -9009,7 +9042,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd494: begin
+      11'd497: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -9029,7 +9062,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd495: begin
+      11'd498: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -9049,7 +9082,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd496: begin
+      11'd499: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -9069,7 +9102,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd497: begin
+      11'd500: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -9089,7 +9122,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd498: begin
+      11'd501: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9108,7 +9141,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.cbd = '{op: CBD_MESSAGE, eta3: 1'd0};
       end
-      11'd499: begin
+      11'd502: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9131,7 +9164,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd500: begin
+      11'd503: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9151,15 +9184,15 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd501: begin
+      11'd504: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd283;
         step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000010000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd990, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.issue = 9'b100010000;
+        step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd990, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -9168,8 +9201,9 @@ package dhk_seq_rom_pkg;
             nonce: 8'd0,
             lane_gap: 5'd19
         };
+        step_at.keyslot = '{op: KS_NOP, scratch: 1'd0, poly: 2'd0};
       end
-      11'd502: begin
+      11'd505: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9180,7 +9214,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
-      11'd503: begin
+      11'd506: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9203,7 +9237,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd504: begin
+      11'd507: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9223,7 +9257,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd505: begin
+      11'd508: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9246,7 +9280,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd506: begin
+      11'd509: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9264,7 +9298,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd19
         };
       end
-      11'd507: begin
+      11'd510: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9284,7 +9318,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd508: begin
+      11'd511: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9295,7 +9329,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
-      11'd509: begin
+      11'd512: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9318,7 +9352,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd510: begin
+      11'd513: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9338,7 +9372,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd511: begin
+      11'd514: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9361,7 +9395,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd512: begin
+      11'd515: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9379,7 +9413,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd513: begin
+      11'd516: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9399,7 +9433,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd514: begin
+      11'd517: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9410,7 +9444,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd515: begin
+      11'd518: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9421,7 +9455,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd516: begin
+      11'd519: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9444,7 +9478,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd517: begin
+      11'd520: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9464,7 +9498,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd518: begin
+      11'd521: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9484,7 +9518,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd519: begin
+      11'd522: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9495,7 +9529,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
-      11'd520: begin
+      11'd523: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9515,7 +9549,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd521: begin
+      11'd524: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9526,7 +9560,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd522: begin
+      11'd525: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9546,7 +9580,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd523: begin
+      11'd526: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9564,7 +9598,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd524: begin
+      11'd527: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9584,7 +9618,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd525: begin
+      11'd528: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9595,7 +9629,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd526: begin
+      11'd529: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9618,7 +9652,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd527: begin
+      11'd530: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9648,7 +9682,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd528: begin
+      11'd531: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9668,7 +9702,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd529: begin
+      11'd532: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9679,7 +9713,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd0, drain: 1'd0};
       end
-      11'd530: begin
+      11'd533: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9699,7 +9733,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd531: begin
+      11'd534: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9710,7 +9744,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd532: begin
+      11'd535: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9730,7 +9764,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd533: begin
+      11'd536: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9741,7 +9775,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd534: begin
+      11'd537: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9761,7 +9795,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd535: begin
+      11'd538: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9779,7 +9813,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd536: begin
+      11'd539: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9799,7 +9833,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd537: begin
+      11'd540: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9810,7 +9844,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd538: begin
+      11'd541: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9833,7 +9867,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd539: begin
+      11'd542: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9863,7 +9897,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd540: begin
+      11'd543: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9883,7 +9917,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd541: begin
+      11'd544: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9903,7 +9937,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd542: begin
+      11'd545: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9911,10 +9945,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd200;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd0};
       end
-      11'd543: begin
+      11'd546: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9932,7 +9966,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd544: begin
+      11'd547: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9952,7 +9986,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd545: begin
+      11'd548: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -9960,10 +9994,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd269;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd1};
       end
-      11'd546: begin
+      11'd549: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -9983,7 +10017,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd547: begin
+      11'd550: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -10003,7 +10037,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd548: begin
+      11'd551: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -10023,7 +10057,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd549: begin
+      11'd552: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -10053,7 +10087,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd550: begin
+      11'd553: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -10073,7 +10107,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd551: begin
+      11'd554: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -10093,7 +10127,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd552: begin
+      11'd555: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -10104,7 +10138,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
-      11'd553: begin
+      11'd556: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -10115,7 +10149,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
-      11'd554: begin
+      11'd557: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -10135,7 +10169,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd555: begin
+      11'd558: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -10146,7 +10180,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
-      11'd556: begin
+      11'd559: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -10166,7 +10200,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd557: begin
+      11'd560: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -10176,7 +10210,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
       end
-      11'd558: begin
+      11'd561: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -10187,7 +10221,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_SECRET, pair: 1'd0};
       end
-      11'd559: begin
+      11'd562: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -10198,7 +10232,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_LOAD_EK, scratch: 1'd1, poly: 2'd0};
       end
-      11'd560: begin
+      11'd563: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10218,7 +10252,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd561: begin
+      11'd564: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10238,7 +10272,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd562: begin
+      11'd565: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10258,7 +10292,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd563: begin
+      11'd566: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10278,7 +10312,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd564: begin
+      11'd567: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -10288,7 +10322,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
       end
-      11'd565: begin
+      11'd568: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -10299,7 +10333,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd254, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd566: begin
+      11'd569: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10319,7 +10353,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd567: begin
+      11'd570: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10339,7 +10373,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd568: begin
+      11'd571: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10359,7 +10393,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd569: begin
+      11'd572: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10379,7 +10413,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd570: begin
+      11'd573: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10399,7 +10433,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd571: begin
+      11'd574: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10419,7 +10453,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd572: begin
+      11'd575: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10439,7 +10473,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd573: begin
+      11'd576: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10459,7 +10493,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd574: begin
+      11'd577: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10479,7 +10513,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd575: begin
+      11'd578: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -10499,7 +10533,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd576: begin
+      11'd579: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -10518,7 +10552,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.cbd = '{op: CBD_MESSAGE, eta3: 1'd0};
       end
-      11'd577: begin
+      11'd580: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10541,7 +10575,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd578: begin
+      11'd581: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10561,15 +10595,15 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd579: begin
+      11'd582: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd283;
         step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000010000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.issue = 9'b100010000;
+        step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -10578,8 +10612,9 @@ package dhk_seq_rom_pkg;
             nonce: 8'd0,
             lane_gap: 5'd31
         };
+        step_at.keyslot = '{op: KS_NOP, scratch: 1'd0, poly: 2'd0};
       end
-      11'd580: begin
+      11'd583: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10590,7 +10625,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd581: begin
+      11'd584: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10613,7 +10648,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd582: begin
+      11'd585: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10633,7 +10668,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd583: begin
+      11'd586: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -10651,7 +10686,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd584: begin
+      11'd587: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10671,7 +10706,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd585: begin
+      11'd588: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10682,7 +10717,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd586: begin
+      11'd589: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10705,7 +10740,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd587: begin
+      11'd590: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10725,7 +10760,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd588: begin
+      11'd591: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -10743,7 +10778,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd589: begin
+      11'd592: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10763,7 +10798,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd590: begin
+      11'd593: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10774,7 +10809,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd591: begin
+      11'd594: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10797,7 +10832,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd592: begin
+      11'd595: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10817,7 +10852,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd593: begin
+      11'd596: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -10835,7 +10870,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd594: begin
+      11'd597: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10855,7 +10890,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd595: begin
+      11'd598: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10866,7 +10901,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd596: begin
+      11'd599: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10877,7 +10912,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd597: begin
+      11'd600: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10900,7 +10935,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd598: begin
+      11'd601: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10920,7 +10955,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd599: begin
+      11'd602: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10940,7 +10975,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd600: begin
+      11'd603: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10951,7 +10986,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
-      11'd601: begin
+      11'd604: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10971,7 +11006,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd602: begin
+      11'd605: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -10982,7 +11017,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd1};
       end
-      11'd603: begin
+      11'd606: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11002,7 +11037,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd604: begin
+      11'd607: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11013,7 +11048,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd605: begin
+      11'd608: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11033,7 +11068,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd606: begin
+      11'd609: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11051,7 +11086,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd607: begin
+      11'd610: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11071,7 +11106,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd608: begin
+      11'd611: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11082,7 +11117,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd609: begin
+      11'd612: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11105,7 +11140,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd610: begin
+      11'd613: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11135,7 +11170,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd611: begin
+      11'd614: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11155,7 +11190,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd612: begin
+      11'd615: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11166,7 +11201,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd0};
       end
-      11'd613: begin
+      11'd616: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11186,7 +11221,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd614: begin
+      11'd617: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11197,7 +11232,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
-      11'd615: begin
+      11'd618: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11217,7 +11252,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd616: begin
+      11'd619: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11228,7 +11263,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd617: begin
+      11'd620: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11248,7 +11283,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd618: begin
+      11'd621: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11259,7 +11294,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd619: begin
+      11'd622: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11279,7 +11314,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd620: begin
+      11'd623: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11297,7 +11332,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd621: begin
+      11'd624: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11317,7 +11352,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd622: begin
+      11'd625: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11328,7 +11363,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd623: begin
+      11'd626: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11351,7 +11386,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd624: begin
+      11'd627: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11381,7 +11416,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd625: begin
+      11'd628: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11401,7 +11436,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd626: begin
+      11'd629: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11412,7 +11447,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd0};
       end
-      11'd627: begin
+      11'd630: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11432,7 +11467,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd628: begin
+      11'd631: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11443,7 +11478,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
-      11'd629: begin
+      11'd632: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11463,7 +11498,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd630: begin
+      11'd633: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11474,7 +11509,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd631: begin
+      11'd634: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11494,7 +11529,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd632: begin
+      11'd635: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11505,7 +11540,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd633: begin
+      11'd636: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11525,7 +11560,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd634: begin
+      11'd637: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11543,7 +11578,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd635: begin
+      11'd638: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11563,7 +11598,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd636: begin
+      11'd639: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11574,7 +11609,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd637: begin
+      11'd640: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11597,7 +11632,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd638: begin
+      11'd641: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11627,7 +11662,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd639: begin
+      11'd642: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11647,7 +11682,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd640: begin
+      11'd643: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11667,7 +11702,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd641: begin
+      11'd644: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11675,10 +11710,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd200;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd0};
       end
-      11'd642: begin
+      11'd645: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11696,7 +11731,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd643: begin
+      11'd646: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11716,7 +11751,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd644: begin
+      11'd647: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11724,10 +11759,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd269;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd1};
       end
-      11'd645: begin
+      11'd648: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11747,7 +11782,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd646: begin
+      11'd649: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -11755,10 +11790,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd269;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd2};
       end
-      11'd647: begin
+      11'd650: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11778,7 +11813,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd648: begin
+      11'd651: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11798,7 +11833,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd649: begin
+      11'd652: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11818,7 +11853,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd650: begin
+      11'd653: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11848,7 +11883,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd651: begin
+      11'd654: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -11868,7 +11903,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd652: begin
+      11'd655: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -11888,7 +11923,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd653: begin
+      11'd656: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -11899,7 +11934,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
-      11'd654: begin
+      11'd657: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -11910,7 +11945,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
-      11'd655: begin
+      11'd658: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -11930,7 +11965,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd656: begin
+      11'd659: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -11941,7 +11976,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
-      11'd657: begin
+      11'd660: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -11961,7 +11996,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd658: begin
+      11'd661: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -11971,7 +12006,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
       end
-      11'd659: begin
+      11'd662: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -11982,7 +12017,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_SECRET, pair: 1'd0};
       end
-      11'd660: begin
+      11'd663: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -11993,7 +12028,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_LOAD_EK, scratch: 1'd1, poly: 2'd0};
       end
-      11'd661: begin
+      11'd664: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12013,7 +12048,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd662: begin
+      11'd665: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12033,7 +12068,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd663: begin
+      11'd666: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12053,7 +12088,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd664: begin
+      11'd667: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12073,7 +12108,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd665: begin
+      11'd668: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12093,7 +12128,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_KEYSLOT
         };
       end
-      11'd666: begin
+      11'd669: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -12103,7 +12138,7 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
       end
-      11'd667: begin
+      11'd670: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -12114,7 +12149,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd329, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd668: begin
+      11'd671: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12134,7 +12169,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd669: begin
+      11'd672: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12154,7 +12189,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd670: begin
+      11'd673: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12174,7 +12209,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd671: begin
+      11'd674: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12194,7 +12229,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd672: begin
+      11'd675: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12214,7 +12249,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd673: begin
+      11'd676: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12234,7 +12269,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd674: begin
+      11'd677: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12254,7 +12289,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd675: begin
+      11'd678: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12274,7 +12309,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd676: begin
+      11'd679: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12294,7 +12329,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd677: begin
+      11'd680: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12314,7 +12349,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd678: begin
+      11'd681: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12334,7 +12369,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd679: begin
+      11'd682: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12354,7 +12389,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd680: begin
+      11'd683: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
@@ -12374,7 +12409,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd681: begin
+      11'd684: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -12393,7 +12428,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.cbd = '{op: CBD_MESSAGE, eta3: 1'd0};
       end
-      11'd682: begin
+      11'd685: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12416,7 +12451,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd683: begin
+      11'd686: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12436,15 +12471,15 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd684: begin
+      11'd687: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd283;
         step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000010000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.issue = 9'b100010000;
+        step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -12453,8 +12488,9 @@ package dhk_seq_rom_pkg;
             nonce: 8'd0,
             lane_gap: 5'd31
         };
+        step_at.keyslot = '{op: KS_NOP, scratch: 1'd0, poly: 2'd0};
       end
-      11'd685: begin
+      11'd688: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12465,7 +12501,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd686: begin
+      11'd689: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12488,7 +12524,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd687: begin
+      11'd690: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12508,7 +12544,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd688: begin
+      11'd691: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -12526,7 +12562,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd689: begin
+      11'd692: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12546,7 +12582,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd690: begin
+      11'd693: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12557,7 +12593,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd691: begin
+      11'd694: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12580,7 +12616,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd692: begin
+      11'd695: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12600,7 +12636,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd693: begin
+      11'd696: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -12618,7 +12654,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd694: begin
+      11'd697: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12638,7 +12674,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd695: begin
+      11'd698: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12649,7 +12685,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd696: begin
+      11'd699: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12672,7 +12708,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd697: begin
+      11'd700: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12692,7 +12728,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd698: begin
+      11'd701: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -12710,7 +12746,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd699: begin
+      11'd702: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12730,7 +12766,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd700: begin
+      11'd703: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12741,7 +12777,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd701: begin
+      11'd704: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12764,7 +12800,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd702: begin
+      11'd705: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12784,7 +12820,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd703: begin
+      11'd706: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -12802,7 +12838,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd704: begin
+      11'd707: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12822,7 +12858,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd705: begin
+      11'd708: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12833,7 +12869,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd706: begin
+      11'd709: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12844,7 +12880,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd707: begin
+      11'd710: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12867,7 +12903,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd708: begin
+      11'd711: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12887,7 +12923,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd709: begin
+      11'd712: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12907,7 +12943,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd710: begin
+      11'd713: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12918,7 +12954,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
-      11'd711: begin
+      11'd714: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12938,7 +12974,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd712: begin
+      11'd715: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12949,7 +12985,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd1};
       end
-      11'd713: begin
+      11'd716: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12969,7 +13005,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd714: begin
+      11'd717: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -12980,7 +13016,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
-      11'd715: begin
+      11'd718: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13000,7 +13036,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd716: begin
+      11'd719: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13011,7 +13047,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd717: begin
+      11'd720: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13031,7 +13067,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd718: begin
+      11'd721: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13049,7 +13085,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd719: begin
+      11'd722: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13069,7 +13105,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd720: begin
+      11'd723: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13080,7 +13116,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd721: begin
+      11'd724: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13103,7 +13139,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd722: begin
+      11'd725: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13133,7 +13169,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd723: begin
+      11'd726: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13153,7 +13189,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd724: begin
+      11'd727: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13164,7 +13200,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd0, drain: 1'd0};
       end
-      11'd725: begin
+      11'd728: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13184,7 +13220,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd726: begin
+      11'd729: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13195,7 +13231,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd727: begin
+      11'd730: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13215,7 +13251,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd728: begin
+      11'd731: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13226,7 +13262,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
-      11'd729: begin
+      11'd732: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13246,7 +13282,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd730: begin
+      11'd733: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13257,7 +13293,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd731: begin
+      11'd734: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13277,7 +13313,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd732: begin
+      11'd735: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13288,7 +13324,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd733: begin
+      11'd736: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13308,7 +13344,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd734: begin
+      11'd737: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13326,7 +13362,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd735: begin
+      11'd738: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13346,7 +13382,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd736: begin
+      11'd739: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13357,7 +13393,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd737: begin
+      11'd740: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13380,7 +13416,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd738: begin
+      11'd741: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13410,7 +13446,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd739: begin
+      11'd742: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13430,7 +13466,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd740: begin
+      11'd743: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13441,7 +13477,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd0};
       end
-      11'd741: begin
+      11'd744: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13461,7 +13497,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd742: begin
+      11'd745: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13472,7 +13508,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
-      11'd743: begin
+      11'd746: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13492,7 +13528,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd744: begin
+      11'd747: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13503,7 +13539,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd745: begin
+      11'd748: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13523,7 +13559,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd746: begin
+      11'd749: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13534,7 +13570,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
-      11'd747: begin
+      11'd750: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13554,7 +13590,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd748: begin
+      11'd751: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13565,7 +13601,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd749: begin
+      11'd752: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13585,7 +13621,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd750: begin
+      11'd753: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13603,7 +13639,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd751: begin
+      11'd754: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13623,7 +13659,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd752: begin
+      11'd755: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13634,7 +13670,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd753: begin
+      11'd756: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13657,7 +13693,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd754: begin
+      11'd757: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13687,7 +13723,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd755: begin
+      11'd758: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13707,7 +13743,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd756: begin
+      11'd759: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13718,7 +13754,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd3, buffer: 1'd0, drain: 1'd0};
       end
-      11'd757: begin
+      11'd760: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13738,7 +13774,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd758: begin
+      11'd761: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13749,7 +13785,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd759: begin
+      11'd762: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13769,7 +13805,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd760: begin
+      11'd763: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13780,7 +13816,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd3, buffer: 1'd0, drain: 1'd1};
       end
-      11'd761: begin
+      11'd764: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13800,7 +13836,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd762: begin
+      11'd765: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13811,7 +13847,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd763: begin
+      11'd766: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13831,7 +13867,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd764: begin
+      11'd767: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13842,7 +13878,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd765: begin
+      11'd768: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13862,7 +13898,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd766: begin
+      11'd769: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -13880,7 +13916,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd767: begin
+      11'd770: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13900,7 +13936,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd768: begin
+      11'd771: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13911,7 +13947,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd769: begin
+      11'd772: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13934,7 +13970,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd770: begin
+      11'd773: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13964,7 +14000,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd771: begin
+      11'd774: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -13984,7 +14020,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd772: begin
+      11'd775: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14004,7 +14040,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd773: begin
+      11'd776: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14012,10 +14048,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd200;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd0};
       end
-      11'd774: begin
+      11'd777: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14033,7 +14069,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd775: begin
+      11'd778: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14053,7 +14089,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd776: begin
+      11'd779: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14061,10 +14097,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd269;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd1};
       end
-      11'd777: begin
+      11'd780: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14084,7 +14120,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd778: begin
+      11'd781: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14092,10 +14128,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd269;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd2};
       end
-      11'd779: begin
+      11'd782: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14115,7 +14151,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd780: begin
+      11'd783: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14123,10 +14159,10 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd269;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd258, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd3};
       end
-      11'd781: begin
+      11'd784: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14146,7 +14182,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd782: begin
+      11'd785: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14166,7 +14202,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd783: begin
+      11'd786: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14186,7 +14222,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd784: begin
+      11'd787: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14216,7 +14252,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd1
         };
       end
-      11'd785: begin
+      11'd788: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14236,7 +14272,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd786: begin
+      11'd789: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -14256,7 +14292,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd787: begin
+      11'd790: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -14267,7 +14303,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
-      11'd788: begin
+      11'd791: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -14278,7 +14314,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
-      11'd789: begin
+      11'd792: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -14298,7 +14334,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd790: begin
+      11'd793: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -14309,7 +14345,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
-      11'd791: begin
+      11'd794: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -14320,7 +14356,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
-      11'd792: begin
+      11'd795: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -14331,7 +14367,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_SECRET, pair: 1'd1};
       end
-      11'd793: begin
+      11'd796: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14349,7 +14385,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd794: begin
+      11'd797: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14367,7 +14403,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd19
         };
       end
-      11'd795: begin
+      11'd798: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14389,7 +14425,7 @@ package dhk_seq_rom_pkg;
         step_at.xof = '{op: XOF_RHO, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
         step_at.keyslot = '{op: KS_FILL_RHO, scratch: 1'd0, poly: 2'd0};
       end
-      11'd796: begin
+      11'd799: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14400,7 +14436,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
-      11'd797: begin
+      11'd800: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14423,7 +14459,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd798: begin
+      11'd801: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14443,7 +14479,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd799: begin
+      11'd802: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14466,7 +14502,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd800: begin
+      11'd803: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14486,7 +14522,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd801: begin
+      11'd804: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14504,7 +14540,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd19
         };
       end
-      11'd802: begin
+      11'd805: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14525,7 +14561,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd0};
       end
-      11'd803: begin
+      11'd806: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14548,7 +14584,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd804: begin
+      11'd807: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14559,7 +14595,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
-      11'd805: begin
+      11'd808: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14582,7 +14618,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd806: begin
+      11'd809: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14602,7 +14638,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd807: begin
+      11'd810: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14625,7 +14661,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd808: begin
+      11'd811: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14645,7 +14681,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd809: begin
+      11'd812: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14663,7 +14699,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd19
         };
       end
-      11'd810: begin
+      11'd813: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14684,7 +14720,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd1};
       end
-      11'd811: begin
+      11'd814: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14708,7 +14744,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd812: begin
+      11'd815: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14719,7 +14755,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
-      11'd813: begin
+      11'd816: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14742,7 +14778,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd814: begin
+      11'd817: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14762,7 +14798,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd815: begin
+      11'd818: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14773,7 +14809,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd816: begin
+      11'd819: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14793,7 +14829,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd817: begin
+      11'd820: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14813,7 +14849,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd818: begin
+      11'd821: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14824,7 +14860,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd819: begin
+      11'd822: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14847,7 +14883,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd820: begin
+      11'd823: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14867,7 +14903,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd821: begin
+      11'd824: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -14885,7 +14921,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd19
         };
       end
-      11'd822: begin
+      11'd825: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14905,7 +14941,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd823: begin
+      11'd826: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14916,7 +14952,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
-      11'd824: begin
+      11'd827: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14939,7 +14975,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd825: begin
+      11'd828: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14970,7 +15006,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd0};
       end
-      11'd826: begin
+      11'd829: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -14990,7 +15026,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd827: begin
+      11'd830: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15001,7 +15037,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd828: begin
+      11'd831: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15021,7 +15057,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd829: begin
+      11'd832: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15032,7 +15068,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd830: begin
+      11'd833: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15052,7 +15088,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd831: begin
+      11'd834: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15063,7 +15099,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd832: begin
+      11'd835: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15086,7 +15122,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd833: begin
+      11'd836: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15104,7 +15140,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd834: begin
+      11'd837: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15124,7 +15160,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd835: begin
+      11'd838: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15144,7 +15180,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd836: begin
+      11'd839: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15175,7 +15211,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd1};
       end
-      11'd837: begin
+      11'd840: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15195,7 +15231,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd838: begin
+      11'd841: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15205,66 +15241,6 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd179, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
-      end
-      11'd839: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b0;
-        step_at.phase = PHASE_COMPUTE;
-        step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd24;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000000001;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.dma = '{
-            op: DMA_STREAM,
-            part: PART_C,
-            addr: ADDR_IN,
-            format: FMT_WORD,
-            width: 4'd0,
-            word: 7'd0,
-            count: 9'd16,
-            dest: DEST_XOF
-        };
-      end
-      11'd840: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b0;
-        step_at.phase = PHASE_COMPUTE;
-        step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd24;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000000001;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.dma = '{
-            op: DMA_STREAM,
-            part: PART_C,
-            addr: ADDR_IN,
-            format: FMT_WORD,
-            width: 4'd0,
-            word: 7'd8,
-            count: 9'd16,
-            dest: DEST_XOF
-        };
-      end
-      11'd841: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b0;
-        step_at.phase = PHASE_COMPUTE;
-        step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd24;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000000001;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.dma = '{
-            op: DMA_STREAM,
-            part: PART_C,
-            addr: ADDR_IN,
-            format: FMT_WORD,
-            width: 4'd0,
-            word: 7'd16,
-            count: 9'd16,
-            dest: DEST_XOF
-        };
       end
       11'd842: begin
         step_at.last = 1'b0;
@@ -15281,7 +15257,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd24,
+            word: 7'd0,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -15301,7 +15277,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd32,
+            word: 7'd8,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -15321,12 +15297,72 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd40,
+            word: 7'd16,
             count: 9'd16,
             dest: DEST_XOF
         };
       end
       11'd845: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b0;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd24;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b000000001;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.dma = '{
+            op: DMA_STREAM,
+            part: PART_C,
+            addr: ADDR_IN,
+            format: FMT_WORD,
+            width: 4'd0,
+            word: 7'd24,
+            count: 9'd16,
+            dest: DEST_XOF
+        };
+      end
+      11'd846: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b0;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd24;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b000000001;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.dma = '{
+            op: DMA_STREAM,
+            part: PART_C,
+            addr: ADDR_IN,
+            format: FMT_WORD,
+            width: 4'd0,
+            word: 7'd32,
+            count: 9'd16,
+            dest: DEST_XOF
+        };
+      end
+      11'd847: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b0;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd24;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b000000001;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.dma = '{
+            op: DMA_STREAM,
+            part: PART_C,
+            addr: ADDR_IN,
+            format: FMT_WORD,
+            width: 4'd0,
+            word: 7'd40,
+            count: 9'd16,
+            dest: DEST_XOF
+        };
+      end
+      11'd848: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15346,7 +15382,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd846: begin
+      11'd849: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15357,7 +15393,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_FILL_HEK, scratch: 1'd0, poly: 2'd0};
       end
-      11'd847: begin
+      11'd850: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -15377,7 +15413,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd848: begin
+      11'd851: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -15401,7 +15437,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd849: begin
+      11'd852: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -15413,7 +15449,7 @@ package dhk_seq_rom_pkg;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end
-      11'd850: begin
+      11'd853: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -15424,7 +15460,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
-      11'd851: begin
+      11'd854: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -15435,7 +15471,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
-      11'd852: begin
+      11'd855: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -15446,7 +15482,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_SECRET, pair: 1'd1};
       end
-      11'd853: begin
+      11'd856: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15464,7 +15500,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd854: begin
+      11'd857: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15482,7 +15518,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd855: begin
+      11'd858: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15504,7 +15540,7 @@ package dhk_seq_rom_pkg;
         step_at.xof = '{op: XOF_RHO, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
         step_at.keyslot = '{op: KS_FILL_RHO, scratch: 1'd0, poly: 2'd0};
       end
-      11'd856: begin
+      11'd859: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15515,7 +15551,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd857: begin
+      11'd860: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15538,7 +15574,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd858: begin
+      11'd861: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15558,7 +15594,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd859: begin
+      11'd862: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15578,7 +15614,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd860: begin
+      11'd863: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15596,7 +15632,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd861: begin
+      11'd864: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15617,7 +15653,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd0};
       end
-      11'd862: begin
+      11'd865: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15640,7 +15676,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd863: begin
+      11'd866: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15651,7 +15687,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd864: begin
+      11'd867: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15674,7 +15710,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd865: begin
+      11'd868: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15694,7 +15730,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd866: begin
+      11'd869: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15714,7 +15750,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd867: begin
+      11'd870: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15732,7 +15768,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd868: begin
+      11'd871: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15753,7 +15789,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd1};
       end
-      11'd869: begin
+      11'd872: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15776,7 +15812,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd870: begin
+      11'd873: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15787,7 +15823,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd871: begin
+      11'd874: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15810,7 +15846,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd872: begin
+      11'd875: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15830,7 +15866,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd873: begin
+      11'd876: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15850,7 +15886,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd874: begin
+      11'd877: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -15868,7 +15904,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd875: begin
+      11'd878: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15889,7 +15925,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd2};
       end
-      11'd876: begin
+      11'd879: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15913,7 +15949,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd877: begin
+      11'd880: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15924,7 +15960,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd878: begin
+      11'd881: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15947,7 +15983,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd879: begin
+      11'd882: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15967,7 +16003,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd880: begin
+      11'd883: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15978,7 +16014,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd881: begin
+      11'd884: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -15998,7 +16034,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd882: begin
+      11'd885: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16018,7 +16054,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd883: begin
+      11'd886: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16029,7 +16065,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd884: begin
+      11'd887: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16049,7 +16085,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd885: begin
+      11'd888: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16060,7 +16096,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd886: begin
+      11'd889: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16080,7 +16116,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd887: begin
+      11'd890: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16098,7 +16134,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd888: begin
+      11'd891: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16118,7 +16154,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd889: begin
+      11'd892: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16129,7 +16165,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd890: begin
+      11'd893: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16152,7 +16188,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd891: begin
+      11'd894: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16183,7 +16219,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd0};
       end
-      11'd892: begin
+      11'd895: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16203,7 +16239,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd893: begin
+      11'd896: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16214,7 +16250,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd894: begin
+      11'd897: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16234,7 +16270,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd895: begin
+      11'd898: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16245,7 +16281,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
-      11'd896: begin
+      11'd899: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16265,7 +16301,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd897: begin
+      11'd900: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16276,7 +16312,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
-      11'd898: begin
+      11'd901: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16296,7 +16332,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd899: begin
+      11'd902: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16307,7 +16343,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd900: begin
+      11'd903: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16327,7 +16363,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd901: begin
+      11'd904: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16345,7 +16381,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd902: begin
+      11'd905: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16365,7 +16401,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd903: begin
+      11'd906: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16376,7 +16412,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd904: begin
+      11'd907: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16399,7 +16435,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd905: begin
+      11'd908: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16430,7 +16466,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd1};
       end
-      11'd906: begin
+      11'd909: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16450,7 +16486,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd907: begin
+      11'd910: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16461,7 +16497,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd908: begin
+      11'd911: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16481,7 +16517,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd909: begin
+      11'd912: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16492,7 +16528,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd910: begin
+      11'd913: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16510,7 +16546,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd911: begin
+      11'd914: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16530,7 +16566,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd912: begin
+      11'd915: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16541,7 +16577,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd913: begin
+      11'd916: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16561,7 +16597,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd914: begin
+      11'd917: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16572,7 +16608,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd915: begin
+      11'd918: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16592,7 +16628,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd916: begin
+      11'd919: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16612,7 +16648,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd917: begin
+      11'd920: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16643,7 +16679,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd2};
       end
-      11'd918: begin
+      11'd921: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16663,7 +16699,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd919: begin
+      11'd922: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16673,66 +16709,6 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd254, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
-      end
-      11'd920: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b0;
-        step_at.phase = PHASE_COMPUTE;
-        step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd24;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000000001;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.dma = '{
-            op: DMA_STREAM,
-            part: PART_C,
-            addr: ADDR_IN,
-            format: FMT_WORD,
-            width: 4'd0,
-            word: 7'd0,
-            count: 9'd16,
-            dest: DEST_XOF
-        };
-      end
-      11'd921: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b0;
-        step_at.phase = PHASE_COMPUTE;
-        step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd24;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000000001;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.dma = '{
-            op: DMA_STREAM,
-            part: PART_C,
-            addr: ADDR_IN,
-            format: FMT_WORD,
-            width: 4'd0,
-            word: 7'd8,
-            count: 9'd16,
-            dest: DEST_XOF
-        };
-      end
-      11'd922: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b0;
-        step_at.phase = PHASE_COMPUTE;
-        step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd24;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000000001;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.dma = '{
-            op: DMA_STREAM,
-            part: PART_C,
-            addr: ADDR_IN,
-            format: FMT_WORD,
-            width: 4'd0,
-            word: 7'd16,
-            count: 9'd16,
-            dest: DEST_XOF
-        };
       end
       11'd923: begin
         step_at.last = 1'b0;
@@ -16749,7 +16725,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd24,
+            word: 7'd0,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -16769,7 +16745,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd32,
+            word: 7'd8,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -16789,7 +16765,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd40,
+            word: 7'd16,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -16809,7 +16785,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd48,
+            word: 7'd24,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -16829,7 +16805,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd56,
+            word: 7'd32,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -16849,12 +16825,72 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd64,
+            word: 7'd40,
             count: 9'd16,
             dest: DEST_XOF
         };
       end
       11'd929: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b0;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd24;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b000000001;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.dma = '{
+            op: DMA_STREAM,
+            part: PART_C,
+            addr: ADDR_IN,
+            format: FMT_WORD,
+            width: 4'd0,
+            word: 7'd48,
+            count: 9'd16,
+            dest: DEST_XOF
+        };
+      end
+      11'd930: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b0;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd24;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b000000001;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.dma = '{
+            op: DMA_STREAM,
+            part: PART_C,
+            addr: ADDR_IN,
+            format: FMT_WORD,
+            width: 4'd0,
+            word: 7'd56,
+            count: 9'd16,
+            dest: DEST_XOF
+        };
+      end
+      11'd931: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b0;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd24;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b000000001;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.dma = '{
+            op: DMA_STREAM,
+            part: PART_C,
+            addr: ADDR_IN,
+            format: FMT_WORD,
+            width: 4'd0,
+            word: 7'd64,
+            count: 9'd16,
+            dest: DEST_XOF
+        };
+      end
+      11'd932: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16874,7 +16910,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd930: begin
+      11'd933: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -16885,7 +16921,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_FILL_HEK, scratch: 1'd0, poly: 2'd0};
       end
-      11'd931: begin
+      11'd934: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -16905,7 +16941,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd932: begin
+      11'd935: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -16929,7 +16965,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd933: begin
+      11'd936: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -16941,7 +16977,7 @@ package dhk_seq_rom_pkg;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end
-      11'd934: begin
+      11'd937: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -16952,7 +16988,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
-      11'd935: begin
+      11'd938: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -16963,7 +16999,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
-      11'd936: begin
+      11'd939: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_LOAD;
@@ -16974,7 +17010,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_SECRET, pair: 1'd1};
       end
-      11'd937: begin
+      11'd940: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -16992,7 +17028,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd938: begin
+      11'd941: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17010,7 +17046,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd939: begin
+      11'd942: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17032,7 +17068,7 @@ package dhk_seq_rom_pkg;
         step_at.xof = '{op: XOF_RHO, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
         step_at.keyslot = '{op: KS_FILL_RHO, scratch: 1'd0, poly: 2'd0};
       end
-      11'd940: begin
+      11'd943: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17043,7 +17079,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd941: begin
+      11'd944: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17066,7 +17102,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd942: begin
+      11'd945: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17086,7 +17122,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd943: begin
+      11'd946: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17106,7 +17142,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd944: begin
+      11'd947: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17124,7 +17160,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd945: begin
+      11'd948: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17145,7 +17181,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd0};
       end
-      11'd946: begin
+      11'd949: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17168,7 +17204,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd947: begin
+      11'd950: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17179,7 +17215,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd948: begin
+      11'd951: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17202,7 +17238,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd949: begin
+      11'd952: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17222,7 +17258,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd950: begin
+      11'd953: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17242,7 +17278,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd951: begin
+      11'd954: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17260,7 +17296,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd952: begin
+      11'd955: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17281,7 +17317,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd1};
       end
-      11'd953: begin
+      11'd956: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17304,7 +17340,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd954: begin
+      11'd957: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17315,7 +17351,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd955: begin
+      11'd958: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17338,7 +17374,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd956: begin
+      11'd959: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17358,7 +17394,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd957: begin
+      11'd960: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17378,7 +17414,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd958: begin
+      11'd961: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17396,7 +17432,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd959: begin
+      11'd962: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17417,7 +17453,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd2};
       end
-      11'd960: begin
+      11'd963: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17440,7 +17476,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd961: begin
+      11'd964: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17451,7 +17487,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd962: begin
+      11'd965: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17474,7 +17510,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd963: begin
+      11'd966: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17494,7 +17530,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd964: begin
+      11'd967: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17514,7 +17550,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd965: begin
+      11'd968: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17532,7 +17568,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd966: begin
+      11'd969: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17553,7 +17589,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_S, scratch: 1'd0, poly: 2'd3};
       end
-      11'd967: begin
+      11'd970: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17577,7 +17613,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd968: begin
+      11'd971: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17588,7 +17624,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd969: begin
+      11'd972: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17611,7 +17647,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd970: begin
+      11'd973: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17631,7 +17667,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd971: begin
+      11'd974: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17642,7 +17678,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd972: begin
+      11'd975: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17662,7 +17698,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd973: begin
+      11'd976: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17682,7 +17718,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd974: begin
+      11'd977: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17693,7 +17729,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd975: begin
+      11'd978: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17713,7 +17749,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd976: begin
+      11'd979: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17724,7 +17760,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd977: begin
+      11'd980: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17744,7 +17780,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd978: begin
+      11'd981: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17755,7 +17791,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd979: begin
+      11'd982: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17775,7 +17811,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd980: begin
+      11'd983: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17793,7 +17829,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd981: begin
+      11'd984: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17813,7 +17849,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd982: begin
+      11'd985: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17824,7 +17860,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd983: begin
+      11'd986: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17847,7 +17883,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd984: begin
+      11'd987: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17878,7 +17914,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd0};
       end
-      11'd985: begin
+      11'd988: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17898,7 +17934,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd986: begin
+      11'd989: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -17909,7 +17945,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd987: begin
+      11'd990: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17929,7 +17965,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd988: begin
+      11'd991: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17940,7 +17976,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd989: begin
+      11'd992: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17960,7 +17996,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd990: begin
+      11'd993: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17971,7 +18007,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd991: begin
+      11'd994: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -17991,7 +18027,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd992: begin
+      11'd995: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18002,7 +18038,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd993: begin
+      11'd996: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18022,7 +18058,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd994: begin
+      11'd997: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18033,7 +18069,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd995: begin
+      11'd998: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18053,7 +18089,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd996: begin
+      11'd999: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18071,7 +18107,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd997: begin
+      11'd1000: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18091,7 +18127,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd998: begin
+      11'd1001: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18102,7 +18138,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd999: begin
+      11'd1002: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18125,7 +18161,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd1000: begin
+      11'd1003: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18156,7 +18192,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd1};
       end
-      11'd1001: begin
+      11'd1004: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18176,7 +18212,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1002: begin
+      11'd1005: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18187,7 +18223,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd1003: begin
+      11'd1006: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18207,7 +18243,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1004: begin
+      11'd1007: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18218,7 +18254,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd1005: begin
+      11'd1008: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18238,7 +18274,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1006: begin
+      11'd1009: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18249,7 +18285,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd1007: begin
+      11'd1010: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18269,7 +18305,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1008: begin
+      11'd1011: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18280,7 +18316,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd1009: begin
+      11'd1012: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18300,7 +18336,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1010: begin
+      11'd1013: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18311,7 +18347,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd1011: begin
+      11'd1014: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18331,7 +18367,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1012: begin
+      11'd1015: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18349,7 +18385,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd31
         };
       end
-      11'd1013: begin
+      11'd1016: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18369,7 +18405,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1014: begin
+      11'd1017: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18380,7 +18416,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
-      11'd1015: begin
+      11'd1018: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18403,7 +18439,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd1016: begin
+      11'd1019: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18434,7 +18470,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd2};
       end
-      11'd1017: begin
+      11'd1020: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18454,7 +18490,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1018: begin
+      11'd1021: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18465,7 +18501,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
-      11'd1019: begin
+      11'd1022: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18485,7 +18521,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1020: begin
+      11'd1023: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18496,7 +18532,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
-      11'd1021: begin
+      11'd1024: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18514,7 +18550,7 @@ package dhk_seq_rom_pkg;
             lane_gap: 5'd0
         };
       end
-      11'd1022: begin
+      11'd1025: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18534,7 +18570,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1023: begin
+      11'd1026: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18545,7 +18581,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
-      11'd1024: begin
+      11'd1027: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18565,7 +18601,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1025: begin
+      11'd1028: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18576,7 +18612,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
-      11'd1026: begin
+      11'd1029: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18596,7 +18632,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1027: begin
+      11'd1030: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18607,7 +18643,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
-      11'd1028: begin
+      11'd1031: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18627,7 +18663,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1029: begin
+      11'd1032: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18647,7 +18683,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1030: begin
+      11'd1033: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18678,7 +18714,7 @@ package dhk_seq_rom_pkg;
         };
         step_at.keyslot = '{op: KS_FILL_T, scratch: 1'd0, poly: 2'd3};
       end
-      11'd1031: begin
+      11'd1034: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18698,7 +18734,7 @@ package dhk_seq_rom_pkg;
             unmask: 1'd0
         };
       end
-      11'd1032: begin
+      11'd1035: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_COMPUTE;
@@ -18708,66 +18744,6 @@ package dhk_seq_rom_pkg;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd329, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
-      end
-      11'd1033: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b0;
-        step_at.phase = PHASE_COMPUTE;
-        step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd24;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000000001;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.dma = '{
-            op: DMA_STREAM,
-            part: PART_C,
-            addr: ADDR_IN,
-            format: FMT_WORD,
-            width: 4'd0,
-            word: 7'd0,
-            count: 9'd16,
-            dest: DEST_XOF
-        };
-      end
-      11'd1034: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b0;
-        step_at.phase = PHASE_COMPUTE;
-        step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd24;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000000001;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.dma = '{
-            op: DMA_STREAM,
-            part: PART_C,
-            addr: ADDR_IN,
-            format: FMT_WORD,
-            width: 4'd0,
-            word: 7'd8,
-            count: 9'd16,
-            dest: DEST_XOF
-        };
-      end
-      11'd1035: begin
-        step_at.last = 1'b0;
-        step_at.barrier = 1'b0;
-        step_at.phase = PHASE_COMPUTE;
-        step_at.wait_on = WAIT_COUNT;
-        step_at.delay = 13'd24;
-        step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b000000001;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
-        step_at.dma = '{
-            op: DMA_STREAM,
-            part: PART_C,
-            addr: ADDR_IN,
-            format: FMT_WORD,
-            width: 4'd0,
-            word: 7'd16,
-            count: 9'd16,
-            dest: DEST_XOF
-        };
       end
       11'd1036: begin
         step_at.last = 1'b0;
@@ -18784,7 +18760,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd24,
+            word: 7'd0,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -18804,7 +18780,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd32,
+            word: 7'd8,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -18824,7 +18800,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd40,
+            word: 7'd16,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -18844,7 +18820,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd48,
+            word: 7'd24,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -18864,7 +18840,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd56,
+            word: 7'd32,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -18884,7 +18860,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd64,
+            word: 7'd40,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -18904,7 +18880,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd72,
+            word: 7'd48,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -18924,7 +18900,7 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd80,
+            word: 7'd56,
             count: 9'd16,
             dest: DEST_XOF
         };
@@ -18944,12 +18920,72 @@ package dhk_seq_rom_pkg;
             addr: ADDR_IN,
             format: FMT_WORD,
             width: 4'd0,
-            word: 7'd88,
+            word: 7'd64,
             count: 9'd16,
             dest: DEST_XOF
         };
       end
       11'd1045: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b0;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd24;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b000000001;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.dma = '{
+            op: DMA_STREAM,
+            part: PART_C,
+            addr: ADDR_IN,
+            format: FMT_WORD,
+            width: 4'd0,
+            word: 7'd72,
+            count: 9'd16,
+            dest: DEST_XOF
+        };
+      end
+      11'd1046: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b0;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd24;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b000000001;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.dma = '{
+            op: DMA_STREAM,
+            part: PART_C,
+            addr: ADDR_IN,
+            format: FMT_WORD,
+            width: 4'd0,
+            word: 7'd80,
+            count: 9'd16,
+            dest: DEST_XOF
+        };
+      end
+      11'd1047: begin
+        step_at.last = 1'b0;
+        step_at.barrier = 1'b0;
+        step_at.phase = PHASE_COMPUTE;
+        step_at.wait_on = WAIT_COUNT;
+        step_at.delay = 13'd24;
+        step_at.cond = COND_ALWAYS;
+        step_at.issue = 9'b000000001;
+        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.dma = '{
+            op: DMA_STREAM,
+            part: PART_C,
+            addr: ADDR_IN,
+            format: FMT_WORD,
+            width: 4'd0,
+            word: 7'd88,
+            count: 9'd16,
+            dest: DEST_XOF
+        };
+      end
+      11'd1048: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18969,7 +19005,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_XOF
         };
       end
-      11'd1046: begin
+      11'd1049: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b0;
         step_at.phase = PHASE_COMPUTE;
@@ -18980,7 +19016,7 @@ package dhk_seq_rom_pkg;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_FILL_HEK, scratch: 1'd0, poly: 2'd0};
       end
-      11'd1047: begin
+      11'd1050: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -19000,7 +19036,7 @@ package dhk_seq_rom_pkg;
             dest: DEST_NONE
         };
       end
-      11'd1048: begin
+      11'd1051: begin
         step_at.last = 1'b0;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;
@@ -19024,7 +19060,7 @@ package dhk_seq_rom_pkg;
             }
         };
       end
-      11'd1049: begin
+      11'd1052: begin
         step_at.last = 1'b1;
         step_at.barrier = 1'b1;
         step_at.phase = PHASE_OUTPUT;

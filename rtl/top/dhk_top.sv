@@ -95,8 +95,6 @@ module dhk_top
   unit_mask_t unit_en;
   logic seq_clk_en;
   logic dma_clk_en;
-  logic rng_clk_en;
-  logic keyslot_clk_en;
   logic clk_seq;
   logic clk_dma;
   logic clk_poly;
@@ -346,17 +344,9 @@ module dhk_top
       .o_clk    (clk_xof)
   );
 
-  dhk_top_rng_enable u_rng_enable (
-      .i_clk    (clk_seq),
-      .i_rst_n  (i_rst_n),
-      .i_unit_en(unit_en[UNIT_RNG]),
-      .i_alloc  (rand_alloc),
-      .o_en     (rng_clk_en)
-  );
-
   dhk_clock_gate u_gate_rng (
       .i_clk    (i_clk),
-      .i_en     (rng_clk_en),
+      .i_en     (unit_en[UNIT_RNG]),
       .i_test_en(gate_test_en),
       .o_clk    (clk_rng)
   );
@@ -368,17 +358,9 @@ module dhk_top
       .o_clk    (clk_cbd)
   );
 
-  dhk_top_keyslot_enable u_keyslot_enable (
-      .i_clk      (clk_seq),
-      .i_rst_n    (i_rst_n),
-      .i_unit_en  (unit_en[UNIT_KEYSLOT]),
-      .i_key_valid(ks_key_valid),
-      .o_en       (keyslot_clk_en)
-  );
-
   dhk_clock_gate u_gate_keyslot (
       .i_clk    (i_clk),
-      .i_en     (keyslot_clk_en),
+      .i_en     (unit_en[UNIT_KEYSLOT]),
       .i_test_en(gate_test_en),
       .o_clk    (clk_keyslot)
   );

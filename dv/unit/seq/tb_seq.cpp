@@ -403,6 +403,8 @@ Listing decaps_listing(const Job& job) {
   t = reencrypt_listing(s, p, job, t, ready_m, f, &last_store, compare, 0);
   long select = last_store + 5 + 256;
   put(s, select, PAMS, "SELECT");
+  // K reaches the keyslot 47 cycles later, and a NOP opens the keyslot for it
+  put(s, select + 47, KEYSLOT, fmt("NOP region=%d", job.slot));
   put(s, t, POLY, poly_text("CLEAR"));
   put(s, t, DECODE, "CLEAR");
   put(s, f.mk, MKECCAK, "CLEAR");
@@ -537,6 +539,7 @@ Listing encaps_listing(const Job& job) {
   // G, m into slot 7, then the encryption with u and v unmasked into Compress
   Segment& s = l.add(AFTER_COUNT);
   put(s, 0, MKECCAK, "G keygen=0 rho=0");
+  put(s, 275, KEYSLOT, fmt("NOP region=%d", job.slot));  // K of G into the keyslot
   Free f;
   f.mk = 275;
   long ready_m = cbd_load(s, CBD_LEAD, f, "MESSAGE", false, 7);
@@ -680,6 +683,7 @@ class Bench {
   // Observed per cycle
   std::vector<uint32_t> enables_;
   std::vector<uint32_t> allocs_;
+  uint32_t alloc_before_ = 0;  // allocation in the cycle before the records start
   std::vector<long> job_done_;
   std::vector<int> job_status_;
   std::vector<long> ctrl_done_;
@@ -892,6 +896,7 @@ class Bench {
   void clear_records() {
     issues_.clear();
     enables_.clear();
+    alloc_before_ = allocs_.empty() ? 0 : allocs_.back();
     allocs_.clear();
     enables_base_ = cycle_;
     job_done_.clear();
@@ -961,6 +966,16 @@ long mk_latency(const std::string& s, const ParamSet& p) {
 
 
 
+// A keyslot read stays enabled until its last beat has left, one cycle past the store's
+// free cycle for READ_T, READ_RHO and READ_HEK. The NOP opens the keyslot for a K beat.
+long keyslot_enable(const Issue& issue) {
+  const std::string& s = issue.text;
+  if (s.rfind("READ_T", 0) == 0) return 3 + 256;
+  if (s.rfind("READ_RHO", 0) == 0 || s.rfind("READ_HEK", 0) == 0) return 3 + 8;
+  if (s.rfind("NOP", 0) == 0) return 1;
+  return enable_length(issue);
+}
+
 void check_enables(Bench& b, const ParamSet& p, const char* name) {
   long base = b.enables_base_;
   long n = long(b.enables_.size());
@@ -970,7 +985,7 @@ void check_enables(Bench& b, const ParamSet& p, const char* name) {
   };
   std::map<int, long> open_until;  // keyslot commands that end on a done
   for (const Issue& issue : b.issues_) {
-    long length = enable_length(issue);
+    long length = issue.unit == KEYSLOT ? keyslot_enable(issue) : enable_length(issue);
     if (issue.unit == MKECCAK && length < 0) length = mk_latency(issue.text, p) + 1;
     if (issue.unit == XOF) {
       if (issue.text == "HASH") length = hash_latency(p) + 1;
@@ -1015,6 +1030,13 @@ void check_enables(Bench& b, const ParamSet& p, const char* name) {
   }
   for (long c = base; c < base + n; ++c) {
     if (b.ks_busy(c)) want[c - base] |= 1u << KEYSLOT;
+  }
+  // dhk_rng in every allocation cycle and the cycle after it
+  if (b.alloc_before_ != 0 && n > 0) want[0] |= 1u << RNG;
+  for (long i = 0; i < n && i < long(b.allocs_.size()); ++i) {
+    if (b.allocs_[size_t(i)] == 0) continue;
+    want[i] |= 1u << RNG;
+    if (i + 1 < n) want[i + 1] |= 1u << RNG;
   }
   long bad = 0;
   for (long i = 0; i < n; ++i) {

@@ -86,6 +86,7 @@ whose closing line gives the pass and fail count. Tests and proofs listed in
 | `make lint` | Verilator `-Wall` and slang on every build in `rtl/filelists` |
 | `make test` | unit and top-level tests on fixed seeds, with the closing pass and fail count |
 | `make seq-rom` | regenerates the sequencer microcode table from its generator (lint fails while the committed table differs) |
+| `make seq-enables` | prints the enabled cycles of every unit in one job of every program, from the microcode listing |
 | `make elab` | Yosys elaboration: no unintended latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the mutant table in `dv/mutants` against the test that catches each row |
