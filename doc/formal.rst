@@ -135,11 +135,18 @@ the stated number of cycles after reset.
      - 31 (``compare``), 36
      - not run for this table
    * - dhk_seq
-     - seq_miter.sby
-     - two sequencers on one job and event stream produce the same outputs
+     - seq_miter.sby ``prove``
+     - two sequencers on one job and event stream hold the same registers and produce
+       the same outputs, from arbitrary register values and one reset cycle
+     - prove (k-induction)
+     - unbounded
+     - pass, 28 s
+   * - dhk_seq
+     - seq_miter.sby ``bmc``
+     - the same assertions from reset
      - bmc
      - 24
-     - pass, 297 s
+     - pass, 214 s
 
 The make target of every row is ``make formal``. Each ``.sby`` runs all its tasks.
 

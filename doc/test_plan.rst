@@ -141,7 +141,8 @@ Formal and structural checks
   values for d in {1, 4, 5, 10, 11}, against Compress\ :sub:`d`\ (x) = c.
 * A two-copy miter of ``dhk_seq`` and the handshakes between units, with free
   data in each copy, shows that control is identical for any two keys and
-  ciphertexts. The proof depth is stated in the README.
+  ciphertexts. The proof depth is stated in the README (unbounded for
+  ``dhk_seq`` alone).
 * ``dhk_host`` properties at small ring sizes: records in ring order, one per
   descriptor taken, none lost or duplicated, a descriptor taken only with a
   free completion entry, and progress within a bound.

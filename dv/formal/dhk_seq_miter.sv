@@ -1,4 +1,4 @@
-// Two sequencers on one job and event stream, for the bounded equivalence proof.
+// Two sequencers on one job and event stream, for the equivalence proof.
 module dhk_seq_miter
   import dhk_pkg::*;
   import dhk_host_pkg::*;
@@ -147,6 +147,57 @@ module dhk_seq_miter
       assert (ks_valid[0] == ks_valid[1] && ks_cmd[0] == ks_cmd[1]);
       assert (ks_abort[0] == ks_abort[1] && ks_abort_zeroize[0] == ks_abort_zeroize[1]);
       assert (rand_alloc[0] == rand_alloc[1]);
+    end
+  end
+
+  // STATE OF BOTH COPIES
+  // Every register of dhk_seq and dhk_seq_draw is compared, which makes the property
+  // inductive, so k-induction proves it for every depth.
+  always_ff @(posedge i_clk) begin
+    if (started_r) begin
+      assert (g_copy[0].u_seq.mode_r == g_copy[1].u_seq.mode_r);
+      assert (g_copy[0].u_seq.job_r == g_copy[1].u_seq.job_r);
+      assert (g_copy[0].u_seq.job_active_r == g_copy[1].u_seq.job_active_r);
+      assert (g_copy[0].u_seq.failed_r == g_copy[1].u_seq.failed_r);
+      assert (g_copy[0].u_seq.status_r == g_copy[1].u_seq.status_r);
+      assert (g_copy[0].u_seq.ctrl_r == g_copy[1].u_seq.ctrl_r);
+      assert (g_copy[0].u_seq.ctrl_seen_r == g_copy[1].u_seq.ctrl_seen_r);
+      assert (g_copy[0].u_seq.ctrl_guard_r == g_copy[1].u_seq.ctrl_guard_r);
+      assert (g_copy[0].u_seq.pc_r == g_copy[1].u_seq.pc_r);
+      assert (g_copy[0].u_seq.step_live_r == g_copy[1].u_seq.step_live_r);
+      assert (g_copy[0].u_seq.step_first_r == g_copy[1].u_seq.step_first_r);
+      assert (g_copy[0].u_seq.step_last_r == g_copy[1].u_seq.step_last_r);
+      assert (g_copy[0].u_seq.wait_r == g_copy[1].u_seq.wait_r);
+      assert (g_copy[0].u_seq.count_r == g_copy[1].u_seq.count_r);
+      assert (g_copy[0].u_seq.phase_r == g_copy[1].u_seq.phase_r);
+      assert (g_copy[0].u_seq.busy_r == g_copy[1].u_seq.busy_r);
+      assert (g_copy[0].u_seq.dma_pending_r == g_copy[1].u_seq.dma_pending_r);
+      assert (g_copy[0].u_seq.ks_pending_r == g_copy[1].u_seq.ks_pending_r);
+      assert (g_copy[0].u_seq.rng_pending_r == g_copy[1].u_seq.rng_pending_r);
+      assert (g_copy[0].u_seq.dma_open_r == g_copy[1].u_seq.dma_open_r);
+      assert (g_copy[0].u_seq.ks_open_r == g_copy[1].u_seq.ks_open_r);
+      assert (g_copy[0].u_seq.rng_open_r == g_copy[1].u_seq.rng_open_r);
+      assert (g_copy[0].u_seq.drew_r == g_copy[1].u_seq.drew_r);
+      assert (g_copy[0].u_seq.xof_limit_r == g_copy[1].u_seq.xof_limit_r);
+      assert (g_copy[0].u_seq.rng_es_failure_r == g_copy[1].u_seq.rng_es_failure_r);
+      assert (g_copy[0].u_seq.rng_underflow_r == g_copy[1].u_seq.rng_underflow_r);
+      assert (g_copy[0].u_seq.sweep_done_r == g_copy[1].u_seq.sweep_done_r);
+      assert (g_copy[0].u_seq.issue_r == g_copy[1].u_seq.issue_r);
+      assert (g_copy[0].u_seq.dma_cmd_r == g_copy[1].u_seq.dma_cmd_r);
+      assert (g_copy[0].u_seq.dma_dest_r == g_copy[1].u_seq.dma_dest_r);
+      assert (g_copy[0].u_seq.poly_cmd_r == g_copy[1].u_seq.poly_cmd_r);
+      assert (g_copy[0].u_seq.mk_cmd_r == g_copy[1].u_seq.mk_cmd_r);
+      assert (g_copy[0].u_seq.xof_cmd_r == g_copy[1].u_seq.xof_cmd_r);
+      assert (g_copy[0].u_seq.ks_cmd_r == g_copy[1].u_seq.ks_cmd_r);
+      assert (g_copy[0].u_seq.rng_cmd_r == g_copy[1].u_seq.rng_cmd_r);
+      assert (g_copy[0].u_seq.cbd_cmd_r == g_copy[1].u_seq.cbd_cmd_r);
+      assert (g_copy[0].u_seq.pams_cmd_r == g_copy[1].u_seq.pams_cmd_r);
+      assert (g_copy[0].u_seq.decode_cmd_r == g_copy[1].u_seq.decode_cmd_r);
+      assert (g_copy[0].u_seq.u_draw.on_r == g_copy[1].u_seq.u_draw.on_r);
+      assert (g_copy[0].u_seq.u_draw.left_r == g_copy[1].u_seq.u_draw.left_r);
+      assert (g_copy[0].u_seq.u_draw.draw_r == g_copy[1].u_seq.u_draw.draw_r);
+      assert (g_copy[0].u_seq.u_draw.alternate_r == g_copy[1].u_seq.u_draw.alternate_r);
+      assert (g_copy[0].u_seq.u_draw.skip_r == g_copy[1].u_seq.u_draw.skip_r);
     end
   end
 `endif

@@ -1,6 +1,12 @@
+[tasks]
+prove
+bmc
+
 [options]
-mode bmc
-depth 24
+prove: mode prove
+prove: depth 2
+bmc: mode bmc
+bmc: depth 24
 
 [engines]
 smtbmc bitwuzla

@@ -116,7 +116,7 @@ cycles of latency.
 | lane gadgets and fresh bits a coefficient | at most 40 and 120 | 39 and 117 (decoder 38 and 114) | `make test` (`lane`, `pams`, `decode`) |
 | masked Keccak-f, cycles and fresh bits a permutation | | 264 and 115,200 | `make test` (`mkeccak`) |
 | NTT, inverse NTT and product, cycles | | 460, 460 and 273 | `make test` (`poly_engine`) |
-| sequencer miter | | bounded, depth 24, pass | `make formal` (`seq_miter`) |
+| sequencer miter | | proved unbounded by k-induction (task `prove`), and bounded to depth 24 (task `bmc`), both pass | `make formal` (`seq_miter`) |
 | lane proof, all widths and message decoding | proved | masked compare stage proved, full property undecided | `make formal` (`lane`) |
 | line and branch coverage | 90% | not measured | |
 | mutants of 30 drawn | at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
