@@ -569,7 +569,9 @@ every LOAD, WRITE and STORE_K, ``dhk_rng`` for RESEED and SECRET and for the
 keyslot draw of IMPORT, ``dhk_keyslot`` for IMPORT, LOAD_EK, FILL_Z and
 KEY_OUT). The units without "+ W" have the same figure in every job of a
 program. The keyslot figures leave out cycles in which only its ``o_busy``
-holds the enable.
+holds the enable. For DECAPS at all three sets, the enabled cycles that
+``top_decaps`` (``make test``) printed for the units without "+ W" equal the
+table.
 
 ===========  =========  ======  =====  ======  =======  =====  ==========  =====  =========
 Program      dma        poly    pams   decode  mkeccak  xof    rng         cbd    keyslot
