@@ -14,10 +14,6 @@ Failing tests and proofs
   u-hat, r-hat and the per-coefficient lane results are not visible at a named
   boundary (they stay inside the polynomial banks and ``dhk_pams``). K, the
   latency and the fresh-bit figures in that test pass.
-* ``top_keybus`` finds KEYGEN drawing each seed as its own share-grouped run
-  of entropy words, as ``dhk_seq`` does, where the interface specification
-  groups d and z together, so the ek of KEYGEN differs from the model's for
-  the same entropy words.
 * ``formal/host_abort`` task ``wrap``: the abc pdr proof that every descriptor
   taken before an abort completes as ABORTED does not finish within its 240 s
   limit. The bounded task ``run`` passes.

@@ -1,4 +1,7 @@
 #!/usr/bin/env python3
+import ast
+import os
+import re
 import sys
 
 UNITS = ["dma", "poly", "pams", "decode", "mkeccak", "xof", "rng", "cbd", "keyslot"]
@@ -11,54 +14,144 @@ PSETS = {
 
 DELAY_MAX = (1 << 13) - 1
 WINDOWS = 4
+N = 256
+
+
+# UNIT PACKAGES
+# Every latency below is a localparam of its unit's package, read from lines of the form
+# "localparam int [unsigned] NAME = expression;". An expression may use integers, names
+# read the same way, $bits of a "typedef logic [W-1:0]" type, parentheses and + - * /. A
+# name that cannot be found or evaluated stops the generator.
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+PACKAGES = ["pkg/dhk_pkg.sv", "lib/dhk_keccak_pkg.sv", "seq/dhk_seq_pkg.sv", "poly/dhk_poly_pkg.sv", "dma/dhk_dma_pkg.sv", "xof/dhk_xof_pkg.sv",
+            "mkeccak/dhk_mkeccak_pkg.sv", "pams/dhk_lane_pkg.sv", "pams/dhk_pams_pkg.sv",
+            "decode/dhk_decode_pkg.sv", "cbd/dhk_cbd_pkg.sv", "keyslot/dhk_keyslot_pkg.sv",
+            "rng/dhk_rng_pkg.sv"]
+LOCALPARAM = re.compile(r"^\s*localparam\s+int(?:\s+unsigned)?\s+([A-Z][A-Z0-9_]*)\s*=\s*([^;]+);")
+TYPEDEF = re.compile(r"^\s*typedef\s+logic\s*\[([^:\]]+):\s*0\s*\]\s*(\w+)\s*;")
+
+
+class Packages:
+    def __init__(self):
+        self.text = {}
+        self.values = {}
+        for package in PACKAGES:
+            with open(os.path.join(ROOT, "rtl", package)) as source:
+                for line in source:
+                    match = LOCALPARAM.match(line)
+                    if match:
+                        self.text[match.group(1)] = (match.group(2).strip(), package)
+                    match = TYPEDEF.match(line)
+                    if match:
+                        self.text["BITS_" + match.group(2)] = ("%s + 1" % match.group(1), package)
+
+    def __getitem__(self, name):
+        if name not in self.values:
+            if name not in self.text:
+                sys.exit("dhk_seq_rom_gen.py: %s is not a localparam of the unit packages" % name)
+            text, package = self.text[name]
+            expression = re.sub(r"\$bits\((\w+)\)", r"BITS_\1", text)
+            expression = re.sub(r"(?<=\d)_(?=\d)", "", expression)
+            try:
+                self.values[name] = self.evaluate(ast.parse(expression, mode="eval").body)
+            except (SyntaxError, ValueError) as error:
+                sys.exit("dhk_seq_rom_gen.py: cannot evaluate %s = %s in %s (%s)"
+                         % (name, text, package, error))
+        return self.values[name]
+
+    def evaluate(self, node):
+        if isinstance(node, ast.Constant) and isinstance(node.value, int):
+            return node.value
+        if isinstance(node, ast.Name):
+            return self[node.id]
+        if isinstance(node, ast.UnaryOp) and isinstance(node.op, ast.USub):
+            return -self.evaluate(node.operand)
+        if isinstance(node, ast.BinOp):
+            left = self.evaluate(node.left)
+            right = self.evaluate(node.right)
+            if isinstance(node.op, ast.Add):
+                return left + right
+            if isinstance(node.op, ast.Sub):
+                return left - right
+            if isinstance(node.op, ast.Mult):
+                return left * right
+            if isinstance(node.op, ast.Div):
+                return int(left / right)
+        raise ValueError("unsupported expression")
+
+
+PKG = Packages()
 
 # UNIT TIMING, cycles from the command
-POLY_LATENCY = dict(NTT=460, INTT=460, MUL=273, ADD=69, SUB=69, NEG=69, LOAD=266, STORE=263,
-                    CLEAR=66, LOAD_HALF=521, LOAD_SPLIT=745)
-POLY_IN = 7  # input coefficient k at 7 + k
-POLY_OUT = 5  # o_out coefficient k at 5 + k
-DMA_ITEM = 4  # STREAM item j at 4 + j
-XOF_LATENCY = dict(SAMPLE=262, DRAIN=258)
-XOF_OUT = 3  # A-hat coefficient c at 3 + c
-MK_G = 275
-MK_G_RHO = 277  # G of key generation, rho on o_rho in its o_done cycle
-MK_SEED = 1  # i_seed lane l sampled at 1 + l
-MK_BLOCK = 282  # J block spacing
-MK_PRF_FIRST_LANE = 284
-LANE_LATENCY = 34
-DECODE_ENABLE = POLY_OUT + 256 + LANE_LATENCY + 1  # through o_msg_valid, 35 after the last w
-PAMS_ROW_ENABLE = POLY_OUT + 256 + LANE_LATENCY + 2  # last lane result into the match flag
-PAMS_SELECT_LATENCY = 47  # SELECT to o_key_valid
-DMA_PACK_DONE = 6 + 255 + 3  # last unmasked coefficient of POLY_STORE, then 3 cycles
-KS_FREE = dict(READ_S=260, READ_T=258, READ_Z=10, READ_HEK=10, READ_RHO=10, ZEROIZE=362,
-               COMMIT=1, DISCARD=1, OPEN=1)
-KS_S_OUT = 4  # o_s coefficient n at 4 + n
-KS_T_OUT = 3
-KS_Z_OUT = 2
-KS_WORD_OUT = 3
-XOF_RHO_ENABLE = 10  # rho words gathered in pairs from the keyslot, done in cycle 9
+POLY_LATENCY = dict(NTT=PKG["LATENCY_NTT"], INTT=PKG["LATENCY_NTT"], MUL=PKG["LATENCY_MUL"],
+                    ADD=PKG["LATENCY_LANES"], SUB=PKG["LATENCY_LANES"], NEG=PKG["LATENCY_LANES"],
+                    LOAD=PKG["LATENCY_LOAD"], STORE=PKG["LATENCY_STORE"], CLEAR=PKG["LATENCY_CLEAR"],
+                    LOAD_HALF=PKG["LATENCY_LOAD_HALF"], LOAD_SPLIT=PKG["LATENCY_LOAD_SPLIT"])
+POLY_IN = PKG["STREAM_IN_START"]  # input coefficient k at 7 + k
+POLY_OUT = PKG["STREAM_OUT_START"]  # o_out coefficient k at 5 + k
+POLY_PUB_OUT = PKG["PUB_OUT_START"]  # o_pub coefficient k at 6 + k
+DMA_ITEM = PKG["STREAM_LATENCY"]  # STREAM item j at 4 + j
+XOF_LATENCY = dict(SAMPLE=PKG["XOF_SAMPLE_LATENCY"], DRAIN=PKG["XOF_DRAIN_LATENCY"])
+XOF_OUT = PKG["XOF_COEF_START"]  # A-hat coefficient c at 3 + c
+XOF_PERMUTE = PKG["XOF_PERMUTE_CYCLES"]
+MK_G = PKG["MK_G_LATENCY"]
+MK_G_RHO = PKG["MK_G_RHO_LATENCY"]  # G of key generation, rho on o_rho in its o_done cycle
+MK_CLEAR_ENABLE = PKG["MK_CLEAR_LATENCY"] + 1
+MK_SEED = PKG["MK_SEED_START"]  # i_seed lane l sampled at 1 + l
+MK_BLOCK = PKG["MK_BLOCK_CYCLES"]  # J block spacing
+MK_PUB = PKG["MK_PUB_START"]
+MK_PRF_FIRST_LANE = PKG["MK_PRF_FIRST_LANE"]
+LANE_LATENCY = PKG["LANE_LATENCY"]
+DECODE_ENABLE = POLY_OUT + N + PKG["DECODE_MSG_LATENCY"]  # through o_msg_valid
+PAMS_ROW_ENABLE = POLY_OUT + N + LANE_LATENCY + PKG["PAMS_MATCH_LATENCY"]  # into the match flag
+PAMS_SELECT_LATENCY = PKG["PAMS_SELECT_LATENCY"]  # SELECT to o_key_valid
+DMA_PACK_DONE = POLY_PUB_OUT + N - 1 + PKG["PACK_DONE_LATENCY"]  # from the POLY_STORE
+KS_FREE = dict(READ_S=PKG["KS_READ_S_FREE"], READ_T=PKG["KS_READ_T_FREE"],
+               READ_Z=PKG["KS_READ_WORDS_FREE"], READ_HEK=PKG["KS_READ_WORDS_FREE"],
+               READ_RHO=PKG["KS_READ_WORDS_FREE"], ZEROIZE=PKG["KS_ZEROIZE_LATENCY"],
+               COMMIT=PKG["KS_CONTROL_LATENCY"], DISCARD=PKG["KS_CONTROL_LATENCY"],
+               OPEN=PKG["KS_CONTROL_LATENCY"])
+KS_S_OUT = PKG["KS_S_START"]  # o_s coefficient n at 4 + n
+KS_T_OUT = PKG["KS_T_START"]
+KS_Z_OUT = PKG["KS_Z_START"]
+KS_WORD_OUT = PKG["KS_WORD_START"]
+KS_FILL_WORDS_DONE = PKG["KS_FILL_WORDS_DONE"]
+KS_LOAD_DONE = PKG["KS_LOAD_DONE_AFTER_BEAT"]
+SEED_WORDS_32 = PKG["SEED_WORDS"]
+# A read stays enabled until its last beat has left, so that its valid falls
+KS_READ_ENABLE = dict(READ_S=max(KS_FREE["READ_S"], KS_S_OUT + N),
+                      READ_T=max(KS_FREE["READ_T"], KS_T_OUT + N),
+                      READ_Z=max(KS_FREE["READ_Z"], KS_Z_OUT + SEED_WORDS_32),
+                      READ_RHO=max(KS_FREE["READ_RHO"], KS_WORD_OUT + SEED_WORDS_32),
+                      READ_HEK=max(KS_FREE["READ_HEK"], KS_WORD_OUT + SEED_WORDS_32))
+
+# Fresh bits reach a consumer the cycle after they are allocated
+RNG_ALLOC_LEAD = PKG["RNG_ALLOC_LEAD"]
+RNG_CLEAR_ENABLE = PKG["RNG_CLEAR_LATENCY"] + 1
+KS_READ_S_DRAW = PKG["KS_READ_S_RES_START"] - RNG_ALLOC_LEAD
+KS_FILL_S_DRAW = POLY_OUT + PKG["KS_FILL_RES_AFTER_BEAT"] - RNG_ALLOC_LEAD
+DECODE_DRAW_START = POLY_OUT - RNG_ALLOC_LEAD
+PAMS_DRAW_START = POLY_OUT - RNG_ALLOC_LEAD
+PAMS_CLEAR_ENABLE = PKG["PAMS_CLEAR_LATENCY"] + 1
+DECODE_CLEAR_ENABLE = PKG["DECODE_CLEAR_LATENCY"] + 1
 
 # dhk_cbd extracts in the phase-0 cycles 1, 3, 5 and so on after its command and gives
 # each coefficient 21 cycles after its extraction. Lanes 0 to 16 of an eta 3 PRF are spent
 # by coefficient 180, and coefficient 181 waits for lane 17 after the second permutation.
-CBD_LATENCY = 21
-CBD_DONE = 23  # o_done after the last extraction
-CBD_LANE_GAP = {2: 31, 3: 19}  # lane_gap of MK_PRF for one coefficient every second cycle
-CBD_SPLIT_INDEX = 181
-CBD_SPLIT_PAUSE = 224
-CBD_LEAD = 1 + CBD_LATENCY - POLY_IN  # CBD command to its POLY_LOAD, 15
-CBD_DRAW_TAIL = 10  # the last residues of an extraction are drawn 10 cycles after it
+CBD_LATENCY = PKG["CBD_LATENCY"]
+CBD_FIRST = PKG["CBD_FIRST_EXTRACT"]
+CBD_DONE = PKG["CBD_DONE_LATENCY"]  # o_done after the last extraction
+CBD_SPLIT_INDEX = PKG["SPLIT_INDEX"]
+CBD_SPLIT_PAUSE = PKG["SPLIT_PAUSE"]
+CBD_LEAD = CBD_FIRST + CBD_LATENCY - POLY_IN  # CBD command to its POLY_LOAD, 15
+CBD_DRAW_TAIL = PKG["CBD_DRAW_TAIL"]  # the last residues of an extraction
+# lane_gap of MK_PRF for one coefficient every second cycle: a lane lasts 16 coefficients
+# at eta 2 and 64 / 6 at eta 3, where the bit buffer of dhk_cbd absorbs the remainder.
+CBD_LANE_GAP = {2: 31, 3: 19}
 
-# ASSUMED TIMING of units whose documents do not give it. Each figure is the sequencer's
-# requirement on that unit and is listed as an open item.
-DECODE_DRAW_START = 4
-PAMS_DRAW_START = 4
-XOF_RHO_WORDS_ENABLE = 6  # rho from the top register in cycles 1 to 4, done in cycle 5
-KS_FILL_WORDS_DONE = 10  # eight words in cycles 1 to 8, load done by cycle 10
-SEED_WORDS_32 = 8
-PAMS_CLEAR_ENABLE = 2
-DECODE_CLEAR_ENABLE = 2
-RNG_CLEAR_ENABLE = 2
+# GLUE TIMING of dhk_top, checked by the assertions of dhk_top
+XOF_RHO_ENABLE = PKG["TOP_RHO_PAIR_DONE"] + 1  # rho words paired from the keyslot
+XOF_RHO_WORDS_ENABLE = PKG["TOP_RHO_WORDS_DONE"] + 1  # rho from the register of G
 
 
 # A SHA3-256 block is absorbed the cycle after its last word, and no sooner than 24 cycles
@@ -67,22 +160,25 @@ def xof_hash_latency(arrivals):
     absorb = None
     for block in range((len(arrivals) + 16) // 17):
         last = arrivals[min(17 * block + 16, len(arrivals) - 1)] + 1
-        absorb = last if absorb is None else max(last, absorb + 24)
-    return absorb + 24
+        absorb = last if absorb is None else max(last, absorb + XOF_PERMUTE)
+    return absorb + XOF_PERMUTE
 
 
 def mk_j_latency(blocks):
     return MK_BLOCK * blocks + 1
 
 
+# o_done of a PRF is its last lane, with gap = lane_gap + 1
 def mk_prf_latency(eta, gap):
-    return 284 + 15 * gap if eta == 2 else 549 + 22 * gap
+    if eta == 2:
+        return MK_PRF_FIRST_LANE + (PKG["MK_PRF_LANES_ETA2"] - 1) * gap
+    return PKG["MK_PRF_SECOND_LANE"] + (PKG["MK_PRF_LANES_ETA3"] - 2) * gap
 
 
 # Extraction cycle of coefficient k after the CBD command
 def cbd_extraction(eta, k):
     pause = CBD_SPLIT_PAUSE if eta == 3 and k >= CBD_SPLIT_INDEX else 0
-    return 1 + 2 * k + pause
+    return CBD_FIRST + 2 * k + pause
 
 
 # PROGRAM LISTING
@@ -196,7 +292,7 @@ class Sampler:
     # PRF and CBD of one polynomial, placed at the first cycle where poly, dhk_mkeccak and
     # dhk_cbd are all free
     def sample(self, after, nonce, eta, dst):
-        lead = MK_PRF_FIRST_LANE - 1 + CBD_LEAD
+        lead = MK_PRF_FIRST_LANE - CBD_FIRST + CBD_LEAD
         load = self.earliest(max(after, self.mk_free + lead))
         prf = load - lead
         lane_gap = CBD_LANE_GAP[eta]
@@ -223,7 +319,7 @@ def j_feed(prog, start, p, links):
         last = first + count - 1
         low = first - (first % 2)
         high = last + (1 - last % 2)
-        take = start + MK_BLOCK * block + slots[0] + 2 - (first - low)
+        take = start + MK_BLOCK * block + slots[0] + MK_PUB - (first - low)
         dma_stream(prog, take - DMA_ITEM, "FMT_WORD", low // 2, high - low + 1, "DEST_MKECCAK",
                    links=links)
         first = last + 1
@@ -262,17 +358,17 @@ def decaps(pset):
 
     # J(z || c) runs alongside the transforms, once the buffer is no longer streamed to poly
     z_read = ready[k]
-    prog.at(z_read, "keyslot", KS_FREE["READ_Z"], op="KS_READ_Z", links=["j"])
-    prog.draw(z_read, 8, keyslot=1)
-    j_start = z_read + KS_Z_OUT + 8 - MK_SEED
+    prog.at(z_read, "keyslot", KS_READ_ENABLE["READ_Z"], op="KS_READ_Z", links=["j"])
+    prog.draw(z_read, SEED_WORDS_32, keyslot=1)
+    j_start = z_read + KS_Z_OUT + SEED_WORDS_32 - MK_SEED
     j_end = prog.at(j_start, "mkeccak", mk_j_latency(p["j_blocks"]) + 1, op="MK_J", links=["j"])
     j_feed(prog, j_start, p, ["j"])
 
     # rho for SampleNTT and h for G, read while the keyslot stores are free
     rho_read = z_read + KS_FREE["READ_Z"]
-    prog.at(rho_read, "keyslot", KS_FREE["READ_RHO"], op="KS_READ_RHO", links=["rho"])
+    prog.at(rho_read, "keyslot", KS_READ_ENABLE["READ_RHO"], op="KS_READ_RHO", links=["rho"])
     prog.at(rho_read + KS_WORD_OUT, "xof", XOF_RHO_ENABLE, op="XOF_RHO", links=["rho"])
-    prog.at(rho_read + KS_FREE["READ_RHO"], "keyslot", KS_FREE["READ_HEK"], op="KS_READ_HEK")
+    prog.at(rho_read + KS_FREE["READ_RHO"], "keyslot", KS_READ_ENABLE["READ_HEK"], op="KS_READ_HEK")
 
     t = 0
     for j in range(k):
@@ -280,8 +376,9 @@ def decaps(pset):
     for j in range(k):
         t = poly_free(prog, t)
         read_s = t + POLY_IN - KS_S_OUT
-        prog.at(read_s, "keyslot", KS_FREE["READ_S"], op="KS_READ_S", poly=j, links=["s%d" % j])
-        prog.draw(read_s + 2, 256, residues=3)
+        prog.at(read_s, "keyslot", KS_READ_ENABLE["READ_S"], op="KS_READ_S", poly=j,
+                links=["s%d" % j])
+        prog.draw(read_s + KS_READ_S_DRAW, N, residues=3)
         t = poly(prog, t, "MUL", dst=4, src_b=j, accumulate=int(j > 0), stream="STREAM_KEYSLOT",
                  links=["s%d" % j])
     t = poly(prog, poly_free(prog, t), "INTT", dst=4)
@@ -290,7 +387,7 @@ def decaps(pset):
     # m' from w, then G(m' || h) once J has left the sponge
     t = poly_free(prog, t)
     prog.at(t, "decode", DECODE_ENABLE, op="DECODE_OP_START", links=["w"])
-    prog.draw(t + DECODE_DRAW_START, 256, decode=1)
+    prog.draw(t + DECODE_DRAW_START, N, decode=1)
     store_w = t
     t = poly(prog, t, "STORE", src_a=4, links=["w"])
     m_ready = store_w + DECODE_ENABLE
@@ -317,12 +414,14 @@ def decaps(pset):
 
     # Selection of K' or K-bar into the keyslot, then the output phase
     # SELECT follows the last coefficient into the lane and gives K in 47 cycles
-    select = last_store + POLY_OUT + 256
+    select = last_store + POLY_OUT + N
     prog.at(select, "pams", PAMS_SELECT_LATENCY + 1, op="PAMS_OP_SELECT")
+    # K reaches i_key of dhk_keyslot without a command, so a NOP opens its enable for that cycle
+    prog.at(select + PAMS_SELECT_LATENCY, "keyslot", 1, op="KS_NOP")
     prog.draw(select, PAMS_SELECT_LATENCY, pams=1)
     prog.at(t, "poly", POLY_LATENCY["CLEAR"], op="POLY_CLEAR")
     prog.at(t, "decode", DECODE_CLEAR_ENABLE, op="DECODE_OP_CLEAR")
-    prog.at(mk_free, "mkeccak", 2, op="MK_CLEAR")
+    prog.at(mk_free, "mkeccak", MK_CLEAR_ENABLE, op="MK_CLEAR")
     prog.end_at(max(select + PAMS_SELECT_LATENCY + 1, t + POLY_LATENCY["CLEAR"]))
     key_output(prog, pams=True)
     return prog
@@ -358,9 +457,9 @@ def encaps(pset):
     arrivals = []
     for burst in range((words + 15) // 16):
         count = min(16, words - 16 * burst)
-        dma_stream(prog, 1 + 24 * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
+        dma_stream(prog, 1 + XOF_PERMUTE * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
                    links=["hash"])
-        arrivals += [1 + 24 * burst + DMA_ITEM + i for i in range(count)]
+        arrivals += [1 + XOF_PERMUTE * burst + DMA_ITEM + i for i in range(count)]
     hash_done = prog.at(0, "xof", xof_hash_latency(arrivals) + 1, op="XOF_HASH",
                         links=["hash"]) - 1
     prog.end_at(hash_done + 1)
@@ -368,6 +467,7 @@ def encaps(pset):
     # G(m || H(ek)) gives K and r. Decompress_1(m) goes into slot 7 meanwhile.
     prog.segment("PHASE_COMPUTE")
     g_end = prog.at(0, "mkeccak", MK_G + 1, op="MK_G") - 1
+    prog.at(g_end, "keyslot", 1, op="KS_NOP")  # K of G into the keyslot
     sampler = Sampler(prog, g_end)
     ready_m = sampler.message(CBD_LEAD, 7)
 
@@ -380,7 +480,7 @@ def encaps(pset):
 
     t, mk_free, _ = reencrypt(prog, p, 0, ready_m, sampler, publish, scratch=1)
     prog.at(t, "poly", POLY_LATENCY["CLEAR"], op="POLY_CLEAR")
-    prog.at(mk_free, "mkeccak", 2, op="MK_CLEAR")
+    prog.at(mk_free, "mkeccak", MK_CLEAR_ENABLE, op="MK_CLEAR")
     prog.end_at(max(t + POLY_LATENCY["CLEAR"], t - POLY_LATENCY["STORE"] + DMA_PACK_DONE + 1))
 
     # c to memory, then K by the descriptor policy
@@ -395,13 +495,13 @@ def keygen(pset):
     k = p["k"]
     prog = Program("KEYGEN", pset)
 
-    # Open the slot, reseed, draw d
+    # Open the slot, reseed, then d and z in one draw, share group by share group
     prog.segment("PHASE_LOAD")
     prog.at(0, "keyslot", KS_FREE["OPEN"], op="KS_OPEN")
     prog.at(1, "rng", 0, op="RNG_RESEED")
     prog.wait("WAIT_RNG")
     prog.segment("PHASE_LOAD")
-    prog.at(0, "rng", 0, op="RNG_SECRET")
+    prog.at(0, "rng", 0, op="RNG_SECRET", pair=1)
     prog.wait("WAIT_RNG")
 
     # G(d || k) gives rho, unmasked for one cycle, and sigma for the PRF
@@ -424,8 +524,8 @@ def keygen(pset):
         t = poly(prog, poly_free(prog, max(t, ready)), "NTT", dst=j)
         t = poly_free(prog, t)
         prog.at(t, "keyslot", 0, op="KS_FILL_S", poly=j, links=["s%d" % j])
-        prog.draw(t + POLY_OUT, 256, residues=3)
-        residues_end = t + POLY_OUT + 256
+        prog.draw(t + KS_FILL_S_DRAW, N, residues=3)
+        residues_end = t + KS_FILL_S_DRAW + N
         t = poly(prog, t, "STORE", src_a=j, links=["s%d" % j])
 
     # t-hat_i = A-hat[i] o s-hat + e-hat_i, unmasked into the keyslot and the ek buffer. e_i
@@ -460,7 +560,7 @@ def keygen(pset):
         t = poly(prog, t, "STORE", src_a=4, unmask=1, links=["t%d" % row])
     last_pack = t - POLY_LATENCY["STORE"] + DMA_PACK_DONE
     prog.at(t, "poly", POLY_LATENCY["CLEAR"], op="POLY_CLEAR")
-    prog.at(sampler.mk_free, "mkeccak", 2, op="MK_CLEAR")
+    prog.at(sampler.mk_free, "mkeccak", MK_CLEAR_ENABLE, op="MK_CLEAR")
 
     # H(ek) over the encoded ek, then into the keyslot
     hash_start = last_pack + 1
@@ -468,20 +568,17 @@ def keygen(pset):
     arrivals = []
     for burst in range((words + 15) // 16):
         count = min(16, words - 16 * burst)
-        dma_stream(prog, hash_start + 1 + 24 * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
+        dma_stream(prog, hash_start + 1 + XOF_PERMUTE * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
                    links=["hash"])
-        arrivals += [1 + 24 * burst + DMA_ITEM + i for i in range(count)]
+        arrivals += [1 + XOF_PERMUTE * burst + DMA_ITEM + i for i in range(count)]
     hash_done = hash_start + xof_hash_latency(arrivals)
     prog.at(hash_start, "xof", xof_hash_latency(arrivals) + 1, op="XOF_HASH", links=["hash"])
     prog.at(hash_done + 1, "keyslot", 0, op="KS_FILL_HEK", links=["hash"])
     prog.end_at(max(hash_done + 1 + KS_FILL_WORDS_DONE + 1, t + POLY_LATENCY["CLEAR"]))
 
-    # ek to memory, then z from the entropy source into the keyslot, and the commit
+    # ek to memory, then z into the keyslot, and the commit
     prog.segment("PHASE_OUTPUT")
     dma_wait(prog, "DMA_WRITE", "PART_EK", "ADDR_OUT")
-    prog.segment("PHASE_OUTPUT")
-    prog.at(0, "rng", 0, op="RNG_SECRET")
-    prog.wait("WAIT_RNG")
     prog.segment("PHASE_OUTPUT")
     prog.at(0, "keyslot", 0, op="KS_FILL_Z")
     prog.draw(0, SEED_WORDS_32, keyslot=1)
@@ -536,7 +633,7 @@ def reencrypt(prog, p, t, ready_m, sampler, output, scratch):
     ready_e = sample(slot6_free, 2 * k, p["eta2"], 6)
     for j in range(k):
         t = poly_free(prog, t)
-        prog.at(t + POLY_IN - KS_T_OUT, "keyslot", KS_FREE["READ_T"], op="KS_READ_T", poly=j,
+        prog.at(t + POLY_IN - KS_T_OUT, "keyslot", KS_READ_ENABLE["READ_T"], op="KS_READ_T", poly=j,
                 scratch=scratch, links=["t%d" % j])
         t = poly(prog, t, "MUL", dst=4, src_b=j, accumulate=int(j > 0), stream="STREAM_KEYSLOT_PUB",
                  links=["t%d" % j])
@@ -584,9 +681,9 @@ def import_key(pset):
     arrivals = []
     for burst in range((words + 15) // 16):
         count = min(16, words - 16 * burst)
-        dma_stream(prog, 1 + 24 * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
+        dma_stream(prog, 1 + XOF_PERMUTE * burst, "FMT_WORD", 8 * burst, count, "DEST_XOF",
                    links=["hash"])
-        arrivals += [1 + 24 * burst + DMA_ITEM + i for i in range(count)]
+        arrivals += [1 + XOF_PERMUTE * burst + DMA_ITEM + i for i in range(count)]
     prog.at(0, "xof", xof_hash_latency(arrivals) + 1, op="XOF_HASH", links=["hash"])
     prog.wait("WAIT_DMA")
     prog.segment("PHASE_LOAD")
@@ -619,7 +716,7 @@ def zeroize():
 
 def clear_units(prog, cycle):
     prog.at(cycle, "poly", POLY_LATENCY["CLEAR"], op="POLY_CLEAR")
-    prog.at(cycle, "mkeccak", 2, op="MK_CLEAR")
+    prog.at(cycle, "mkeccak", MK_CLEAR_ENABLE, op="MK_CLEAR")
     prog.at(cycle, "pams", PAMS_CLEAR_ENABLE, op="PAMS_OP_CLEAR")
     prog.at(cycle, "decode", DECODE_CLEAR_ENABLE, op="DECODE_OP_CLEAR")
     prog.at(cycle, "rng", RNG_CLEAR_ENABLE, op="RNG_CLEAR")
@@ -730,8 +827,7 @@ def poly_slots(fields):
 
 
 # Each channel of dhk_poly runs one command at a time, and a load never shares a slot with
-# the command beside it. The dhk_poly enable of each command is stretched over whatever
-# still runs on the other channel, because the sequencer reloads one counter a unit.
+# the command beside it.
 def poly_channels(prog):
     for segment in prog.segments:
         commands = sorted((c for c in segment.commands if c[1] == "poly"), key=lambda c: c[0])
@@ -744,13 +840,111 @@ def poly_channels(prog):
                 assert load_first != load_second, (prog.name, prog.pset, first[0], second[0])
                 assert not poly_slots(first[2]) & poly_slots(second[2]), \
                     (prog.name, prog.pset, first[0], second[0])
-        ends = 0
+
+
+# The sequencer reloads one enable counter a unit, so the enable of each command is
+# stretched over whatever an earlier command of the same unit still needs, such as a
+# command on the other channel of dhk_poly.
+def stretch_enables(prog):
+    for segment in prog.segments:
         stretched = {}
-        for command in commands:
-            stretched[id(command)] = max(command[3], ends - command[0])
-            ends = max(ends, command[0] + command[3])
+        for unit in UNITS:
+            ends = 0
+            for command in sorted((c for c in segment.commands if c[1] == unit), key=lambda c: c[0]):
+                if command[3] == 0:
+                    continue
+                stretched[id(command)] = max(command[3], ends - command[0])
+                ends = max(ends, command[0] + command[3])
         segment.commands = [c[:3] + (stretched[id(c)],) + c[4:] if id(c) in stretched else c
                             for c in segment.commands]
+
+
+# ENABLE FIGURES
+# Cycle of o_done of a command that runs until its done, or None where it waits on memory,
+# the entropy source, the key bus or a load from memory.
+def done_cycle(cycle, unit, fields):
+    op = fields["op"]
+    if op == "DMA_STREAM":
+        return cycle + DMA_ITEM + fields["count"] - 1
+    if op == "DMA_PACK" and fields["format"] == "FMT_WORD":
+        return cycle + PKG["TOP_RHO_WORDS_LAST"] + PKG["PACK_DONE_LATENCY"]
+    if op == "DMA_PACK":
+        return cycle + DMA_PACK_DONE
+    if op == "KS_FILL_S":
+        return cycle + POLY_OUT + N - 1 + KS_LOAD_DONE
+    if op == "KS_FILL_T":
+        return cycle + POLY_PUB_OUT + N - 1 + KS_LOAD_DONE
+    if op in ("KS_FILL_RHO", "KS_FILL_HEK"):
+        return cycle + KS_FILL_WORDS_DONE
+    return None
+
+
+# Fresh-bit requests of dhk_mkeccak, in cycles from its command: P + 11 r + t for each
+# permutation starting in P, round r and t below 8
+def mk_requests(cycle, fields, pset):
+    op = fields["op"]
+    gap = fields.get("lane_gap", 0) + 1
+    if op == "MK_G":
+        starts = [PKG["MK_G_PERMUTE_START"]]
+    elif op == "MK_J":
+        starts = [MK_BLOCK * block + PKG["MK_PERMUTE_START"] for block in range(PSETS[pset]["j_blocks"])]
+    elif op == "MK_PRF":
+        starts = [PKG["MK_PERMUTE_START"]]
+        if fields.get("eta3"):
+            starts.append(MK_PRF_FIRST_LANE + (PKG["MK_PRF_SPLIT_LANE"] - 1) * gap)
+    else:
+        starts = []
+    return {cycle + start + PKG["ROUND_STEPS"] * r + t for start in starts
+            for r in range(PKG["ROUNDS"]) for t in range(PKG["CHI_GROUPS"])}
+
+
+# Enabled cycles of each unit in one job of a program: a fixed count, and whether the unit
+# is also enabled while a step waits. dhk_rng is enabled in every cycle that allocates
+# fresh bits and in the cycle after it.
+def enable_figures(prog):
+    fixed = dict((unit, 0) for unit in UNITS)
+    waits = dict((unit, False) for unit in UNITS)
+    for segment in prog.segments:
+        cycles = dict((unit, set()) for unit in UNITS)
+        for cycle, unit, fields, enable, cond, _ in segment.commands:
+            if cond == "COND_TARGET":
+                continue
+            if enable:
+                cycles[unit] |= set(range(cycle, cycle + enable))
+                continue
+            done = done_cycle(cycle, unit, fields)
+            cycles[unit] |= set(range(cycle, cycle + 1 if done is None else done + 1))
+            waits[unit] |= done is None
+        draws = set()
+        for cycle, length, draw in segment.draws:
+            if length == 0:
+                waits["rng"] = True
+                continue
+            draws |= set(range(cycle, cycle + length, 2 if draw["alternate"] else 1))
+        for cycle, unit, fields, _, _, _ in segment.commands:
+            if unit == "mkeccak":
+                draws |= mk_requests(cycle, fields, prog.pset)
+        cycles["rng"] |= draws | {cycle + 1 for cycle in draws}
+        for unit in UNITS:
+            fixed[unit] += len(cycles[unit])
+    return fixed, waits
+
+
+def enable_table(programs):
+    rows = [["Program"] + UNITS]
+    for prog in programs:
+        if prog.name in ("SWEEP", "CLEAR"):
+            continue
+        fixed, waits = enable_figures(prog)
+        name = prog.name if prog.name == "ZEROIZE" else "%s-%d" % (prog.name, prog.pset)
+        rows.append([name] + ["{:,}".format(fixed[u]) + (" + W" if waits[u] else "") for u in UNITS])
+    widths = [max(len(row[column]) for row in rows) for column in range(len(rows[0]))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(cell.ljust(width) for cell, width in zip(rows[0], widths)).rstrip(), rule]
+    for row in rows[1:]:
+        lines.append("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    lines.append(rule)
+    return "\n".join(lines) + "\n"
 
 
 def cycles_of(prog):
@@ -767,7 +961,7 @@ MK_FIELDS = [("op", "MK_CLEAR"), ("keygen", 1), ("unmask_rho", 1), ("eta3", 1), 
              ("lane_gap", 5)]
 XOF_FIELDS = [("op", "XOF_RHO"), ("row", 2), ("column", 2), ("buffer", 1), ("drain", 1)]
 KS_FIELDS = [("op", "KS_NOP"), ("scratch", 1), ("poly", 2)]
-RNG_FIELDS = [("op", "RNG_CLEAR")]
+RNG_FIELDS = [("op", "RNG_CLEAR"), ("pair", 1)]
 CBD_FIELDS = [("op", "CBD_SAMPLE"), ("eta3", 1)]
 PAMS_FIELDS = [("op", "PAMS_OP_CLEAR"), ("d", 4)]
 DECODE_FIELDS = [("op", "DECODE_OP_CLEAR")]
@@ -802,11 +996,13 @@ def emit(programs, out):
     for prog in programs:
         check_cbd_draws(prog)
         poly_channels(prog)
+        stretch_enables(prog)
         starts.append((prog, len(entries)))
         entries.extend(steps_of(prog))
     addr_w = max(1, (len(entries) - 1).bit_length())
     lines = [
-        "// Generated by rtl/seq/dhk_seq_rom_gen.py from its program listing. Do not edit.",
+        "// Generated by rtl/seq/dhk_seq_rom_gen.py (make seq-rom) from its program listing and the unit"
+        " packages. Do not edit.",
         "package dhk_seq_rom_pkg;",
         "",
         "  import dhk_pkg::*;",
@@ -888,6 +1084,13 @@ def main():
         programs.append(encaps(pset))
     for pset in (512, 768, 1024):
         programs.append(keygen(pset))
+    if sys.argv[1] == "--enables":
+        for prog in programs:
+            check_cbd_draws(prog)
+            poly_channels(prog)
+            stretch_enables(prog)
+        sys.stdout.write(enable_table(programs))
+        return
     with open(sys.argv[1], "w") as out:
         emit(programs, out)
     for prog in programs:

@@ -95,8 +95,6 @@ module dhk_top
   unit_mask_t unit_en;
   logic seq_clk_en;
   logic dma_clk_en;
-  logic rng_clk_en;
-  logic keyslot_clk_en;
   logic clk_seq;
   logic clk_dma;
   logic clk_poly;
@@ -202,6 +200,7 @@ module dhk_top
   coef_t [CBD_RES_LANES-1:0] cbd_residues;
   logic rng_seed_valid;
   key_sh_t rng_seed;
+  key_sh_t rng_seed_second;  // z of KEYGEN
 
   // DMA STREAMS
   logic dma_word_valid;
@@ -345,17 +344,9 @@ module dhk_top
       .o_clk    (clk_xof)
   );
 
-  dhk_top_rng_enable u_rng_enable (
-      .i_clk    (clk_seq),
-      .i_rst_n  (i_rst_n),
-      .i_unit_en(unit_en[UNIT_RNG]),
-      .i_alloc  (rand_alloc),
-      .o_en     (rng_clk_en)
-  );
-
   dhk_clock_gate u_gate_rng (
       .i_clk    (i_clk),
-      .i_en     (rng_clk_en),
+      .i_en     (unit_en[UNIT_RNG]),
       .i_test_en(gate_test_en),
       .o_clk    (clk_rng)
   );
@@ -367,17 +358,9 @@ module dhk_top
       .o_clk    (clk_cbd)
   );
 
-  dhk_top_keyslot_enable u_keyslot_enable (
-      .i_clk      (clk_seq),
-      .i_rst_n    (i_rst_n),
-      .i_unit_en  (unit_en[UNIT_KEYSLOT]),
-      .i_key_valid(ks_key_valid),
-      .o_en       (keyslot_clk_en)
-  );
-
   dhk_clock_gate u_gate_keyslot (
       .i_clk    (i_clk),
-      .i_en     (keyslot_clk_en),
+      .i_en     (unit_en[UNIT_KEYSLOT]),
       .i_test_en(gate_test_en),
       .o_clk    (clk_keyslot)
   );
@@ -730,7 +713,7 @@ module dhk_top
       .i_rho_valid    (mk_rho_valid),
       .i_rho          (mk_rho),
       .i_hek          (hek),
-      .i_seed         (rng_seed),
+      .i_seed         (rng_seed_second),
       .o_rho_valid    (keygen_rho_valid),
       .o_rho_word     (keygen_rho_word),
       .o_word_valid   (ks_fill_word_valid),
@@ -877,7 +860,8 @@ module dhk_top
       .o_res          (residues),
       .o_res_cbd      (cbd_residues),
       .o_seed_valid   (rng_seed_valid),
-      .o_seed         (rng_seed)
+      .o_seed         (rng_seed),
+      .o_seed_second  (rng_seed_second)
   );
 
   // BINOMIAL SAMPLER
@@ -1012,6 +996,17 @@ module dhk_top
 
   a_keyslot_one_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ks_coef_valid && ks_load_word_valid));
+
+  // GLUE LATENCY
+  // The sequencer enables dhk_xof for XOF_RHO up to these o_done cycles of dhk_seq_pkg.
+  a_rho_pair_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      xof_cmd_valid && xof_cmd.op == XOF_RHO && !(ks_cmd_valid && ks_cmd.op == KS_FILL_RHO) |->
+      ##1 !xof_done [* TOP_RHO_PAIR_DONE - 1] ##1 xof_done);
+  a_rho_words_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      xof_cmd_valid && xof_cmd.op == XOF_RHO && ks_cmd_valid && ks_cmd.op == KS_FILL_RHO |->
+      ##1 !xof_done [* TOP_RHO_WORDS_DONE - 1] ##1 xof_done);
 `endif
 
 endmodule

@@ -403,6 +403,8 @@ Listing decaps_listing(const Job& job) {
   t = reencrypt_listing(s, p, job, t, ready_m, f, &last_store, compare, 0);
   long select = last_store + 5 + 256;
   put(s, select, PAMS, "SELECT");
+  // K reaches the keyslot 47 cycles later, and a NOP opens the keyslot for it
+  put(s, select + 47, KEYSLOT, fmt("NOP region=%d", job.slot));
   put(s, t, POLY, poly_text("CLEAR"));
   put(s, t, DECODE, "CLEAR");
   put(s, f.mk, MKECCAK, "CLEAR");
@@ -420,8 +422,9 @@ Listing keygen_listing(const Job& job) {
   put(open, 0, KEYSLOT, fmt("OPEN region=%d", job.slot));
   put(open, 1, RNG, "RESEED");
   open.last_step = 1;
+  // d and z in one draw, the share groups of both in entropy order
   Segment& d = l.add(AFTER_RNG);
-  put(d, 0, RNG, "SECRET");
+  put(d, 0, RNG, "SECRET pair=1");
 
   // G, then rho to the XOF, the keyslot and the ek buffer at once
   Segment& s = l.add(AFTER_COUNT);
@@ -500,8 +503,6 @@ Listing keygen_listing(const Job& job) {
   // ek to memory, z, commit
   Segment& write = l.add(AFTER_DMA);
   put(write, 0, DMA, fmt("WRITE part=EK addr=%08x", job.out_addr));
-  Segment& z = l.add(AFTER_RNG);
-  put(z, 0, RNG, "SECRET");
   Segment& fill_z = l.add(AFTER_KEYSLOT);
   put(fill_z, 0, KEYSLOT, fmt("FILL_Z region=%d", job.slot));
   Segment& commit = l.add(AFTER_COUNT);
@@ -516,7 +517,7 @@ Listing encaps_listing(const Job& job) {
   Listing l;
   load_with_reseed(l, "EK", job.in_addr);
   Segment& secret = l.add(AFTER_RNG);
-  put(secret, 0, RNG, "SECRET");
+  put(secret, 0, RNG, "SECRET pair=0");
 
   // t-hat and rho into the scratch region through the modulus check
   Segment& ek = l.add(AFTER_DMA);
@@ -538,6 +539,7 @@ Listing encaps_listing(const Job& job) {
   // G, m into slot 7, then the encryption with u and v unmasked into Compress
   Segment& s = l.add(AFTER_COUNT);
   put(s, 0, MKECCAK, "G keygen=0 rho=0");
+  put(s, 275, KEYSLOT, fmt("NOP region=%d", job.slot));  // K of G into the keyslot
   Free f;
   f.mk = 275;
   long ready_m = cbd_load(s, CBD_LEAD, f, "MESSAGE", false, 7);
@@ -681,6 +683,7 @@ class Bench {
   // Observed per cycle
   std::vector<uint32_t> enables_;
   std::vector<uint32_t> allocs_;
+  uint32_t alloc_before_ = 0;  // allocation in the cycle before the records start
   std::vector<long> job_done_;
   std::vector<int> job_status_;
   std::vector<long> ctrl_done_;
@@ -737,8 +740,11 @@ class Bench {
         }
         return XOF_OPS[op];
       }
-      case RNG:
-        return RNG_OPS[t.o_rng_cmd & 3];
+      case RNG: {
+        uint32_t c = t.o_rng_cmd;
+        if ((c & 3) == 2) return fmt("SECRET pair=%d", c >> 2 & 1);
+        return RNG_OPS[c & 3];
+      }
       case CBD: {
         uint32_t c = t.o_cbd_cmd;
         int op = c >> 1 & 3;
@@ -853,7 +859,7 @@ class Bench {
       if (rng_error_at_ > now && rng_error_at_ < done) done = rng_error_at_;
       rng_done_[done] = 1;
       issue.done = done;
-    } else if (issue.unit == RNG && s == "SECRET") {
+    } else if (issue.unit == RNG && s.rfind("SECRET", 0) == 0) {
       rng_done_[now + secret_latency_] = 1;
       issue.done = now + secret_latency_;
     } else if (issue.unit == XOF && s == "HASH") {
@@ -890,6 +896,7 @@ class Bench {
   void clear_records() {
     issues_.clear();
     enables_.clear();
+    alloc_before_ = allocs_.empty() ? 0 : allocs_.back();
     allocs_.clear();
     enables_base_ = cycle_;
     job_done_.clear();
@@ -959,6 +966,16 @@ long mk_latency(const std::string& s, const ParamSet& p) {
 
 
 
+// A keyslot read stays enabled until its last beat has left, one cycle past the store's
+// free cycle for READ_T, READ_RHO and READ_HEK. The NOP opens the keyslot for a K beat.
+long keyslot_enable(const Issue& issue) {
+  const std::string& s = issue.text;
+  if (s.rfind("READ_T", 0) == 0) return 3 + 256;
+  if (s.rfind("READ_RHO", 0) == 0 || s.rfind("READ_HEK", 0) == 0) return 3 + 8;
+  if (s.rfind("NOP", 0) == 0) return 1;
+  return enable_length(issue);
+}
+
 void check_enables(Bench& b, const ParamSet& p, const char* name) {
   long base = b.enables_base_;
   long n = long(b.enables_.size());
@@ -968,12 +985,12 @@ void check_enables(Bench& b, const ParamSet& p, const char* name) {
   };
   std::map<int, long> open_until;  // keyslot commands that end on a done
   for (const Issue& issue : b.issues_) {
-    long length = enable_length(issue);
+    long length = issue.unit == KEYSLOT ? keyslot_enable(issue) : enable_length(issue);
     if (issue.unit == MKECCAK && length < 0) length = mk_latency(issue.text, p) + 1;
     if (issue.unit == XOF) {
       if (issue.text == "HASH") length = hash_latency(p) + 1;
       // rho comes from the keyslot in pairs of words, or from the G register in key generation
-      else if (issue.text == "RHO") length = b.opcode_ == OP_KEYGEN ? 6 : 10;
+      else if (issue.text == "RHO") length = b.opcode_ == OP_KEYGEN ? 6 : 9;
       else length = issue.text.rfind("SAMPLE", 0) == 0 ? 263 : 259;
     }
     if (issue.unit == DMA) {
@@ -1013,6 +1030,13 @@ void check_enables(Bench& b, const ParamSet& p, const char* name) {
   }
   for (long c = base; c < base + n; ++c) {
     if (b.ks_busy(c)) want[c - base] |= 1u << KEYSLOT;
+  }
+  // dhk_rng in every allocation cycle and the cycle after it
+  if (b.alloc_before_ != 0 && n > 0) want[0] |= 1u << RNG;
+  for (long i = 0; i < n && i < long(b.allocs_.size()); ++i) {
+    if (b.allocs_[size_t(i)] == 0) continue;
+    want[i] |= 1u << RNG;
+    if (i + 1 < n) want[i + 1] |= 1u << RNG;
   }
   long bad = 0;
   for (long i = 0; i < n; ++i) {
@@ -1056,7 +1080,7 @@ void check_resources(Bench& b, const ParamSet& p, const char* name) {
         break;
       case XOF:
         free_at[u] = c + (starts(issue, "SAMPLE") ? 262 : starts(issue, "DRAIN") ? 258 :
-                          starts(issue, "RHO") ? (b.opcode_ == OP_KEYGEN ? 5 : 9) : hash_latency(p));
+                          starts(issue, "RHO") ? (b.opcode_ == OP_KEYGEN ? 5 : 8) : hash_latency(p));
         break;
       case DMA:
       case RNG:

@@ -85,6 +85,8 @@ whose closing line gives the pass and fail count. Tests and proofs listed in
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on every build in `rtl/filelists` |
 | `make test` | unit and top-level tests on fixed seeds, with the closing pass and fail count |
+| `make seq-rom` | regenerates the sequencer microcode table from its generator (lint fails while the committed table differs) |
+| `make seq-enables` | prints the enabled cycles of every unit in one job of every program, from the microcode listing |
 | `make elab` | Yosys elaboration: no unintended latch, loop, undriven or multiply driven net |
 | `make formal` | SymbiYosys proofs in `dv/formal` |
 | `make mutants` | the mutant table in `dv/mutants` against the test that catches each row |
@@ -114,7 +116,7 @@ cycles of latency.
 | lane gadgets and fresh bits a coefficient | at most 40 and 120 | 39 and 117 (decoder 38 and 114) | `make test` (`lane`, `pams`, `decode`) |
 | masked Keccak-f, cycles and fresh bits a permutation | | 264 and 115,200 | `make test` (`mkeccak`) |
 | NTT, inverse NTT and product, cycles | | 460, 460 and 273 | `make test` (`poly_engine`) |
-| sequencer miter | | bounded, depth 24, pass | `make formal` (`seq_miter`) |
+| sequencer miter | | proved unbounded by k-induction (task `prove`), and bounded to depth 24 (task `bmc`), both pass | `make formal` (`seq_miter`) |
 | lane proof, all widths and message decoding | proved | masked compare stage proved, full property undecided | `make formal` (`lane`) |
 | line and branch coverage | 90% | not measured | |
 | mutants of 30 drawn | at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
