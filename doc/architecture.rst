@@ -577,9 +577,9 @@ table.
 Program      dma        poly    pams   decode  mkeccak  xof    rng         cbd    keyslot
 ===========  =========  ======  =====  ======  =======  =====  ==========  =====  =========
 ZEROIZE      0          0       0      0       0        0      0           0      362
-IMPORT-512   1,191 + W  0       0      0       0        179    3 + W       0      2 + W
-IMPORT-768   1,771 + W  0       0      0       0        254    3 + W       0      2 + W
-IMPORT-1024  2,351 + W  0       0      0       0        329    3 + W       0      2 + W
+IMPORT-512   1,191 + W  0       0      0       0        179    3 + W       0      3 + W
+IMPORT-768   1,771 + W  0       0      0       0        254    3 + W       0      3 + W
+IMPORT-1024  2,351 + W  0       0      0       0        329    3 + W       0      3 + W
 DECAPS-512   1,688 + W  9,389   905    298     6,243    1,577  6,307 + W   3,658  1,071 + W
 DECAPS-768   2,262 + W  12,867  1,202  298     8,167    3,150  8,164 + W   4,280  1,590 + W
 DECAPS-1024  2,858 + W  17,340  1,499  298     10,542   5,249  10,430 + W  5,350  2,109 + W

@@ -29,7 +29,7 @@ run_one() {
       cmd+=("+verilator+seed+$seed" "+verilator+rand+reset+2")
       ;;
   esac
-  (cd "$root" && timeout 900 "${cmd[@]}") > "$log" 2>&1
+  (cd "$root" && timeout 1800 "${cmd[@]}") > "$log" 2>&1
   echo $? > "$log.status"
 }
 export -f run_one

@@ -4,9 +4,8 @@ dhk_top
 Design
 ------
 
-dhk_top holds the eleven units, one clock gate per unit clock, the synchronizer of
-i_es_error and the glue that joins unit streams whose widths or timing differ. Apart
-from wiring, dhk_top itself holds only the source muxes of a few public streams. Every
+dhk_top holds the eleven units, one clock gate per unit clock and the glue that joins
+unit streams whose widths or timing differ. Apart from wiring, dhk_top itself holds only the source muxes of a few public streams. Every
 register outside the units sits in a small module in ``rtl/top``, and every such module
 keeps each share domain in its own register and never combines shares.
 
@@ -39,24 +38,11 @@ dhk_xof       The XOF bit of o_unit_en
 dhk_cbd       The CBD bit of o_unit_en
 ============  ===========================================================================
 
-The sequencer raises the RNG bit for RESEED, SECRET and CLEAR only, while fresh bits and
-residues are drawn by allocation in other steps. The consumer registers of dhk_rng load
-at the end of each allocation cycle, and a CBD residue draw finishes its chunks in the
-cycle after it, so we open the gate for both cycles. Note that this makes the enabled
-cycles of dhk_rng larger than the count dhk_seq gives for each program.
+The keyslot bit is also raised in the cycle of a keyslot abort, because the keyslot may
+be gated when the abort arrives and must see it to start the zeroize of its mask.
 
-The keyslot gate is widened for two reasons. The sequencer keeps a keyslot read enabled
-until the store is free, but the valid of the last word of KS_READ_T, KS_READ_RHO and
-KS_READ_HEK falls one cycle later. With the gate closed in that cycle the valid stays
-high and the last word repeats into the glue, so we keep the gate open one more cycle.
-K from the selection (decapsulation) or from G (encapsulation) also arrives while no
-keyslot command runs, so the gate opens in every cycle with a K beat.
-
-The synchronizer of i_es_error runs on the dhk_seq clock, which runs through every job,
-so the synchronized level is current when a reseed or a secret draw starts and the two
-flops hold still while the engine is idle. The error reaches dhk_rng two cycles after
-the input rises, so a word offered in those two cycles is still taken, and an error
-that rises with the last word of a draw is not seen by that draw.
+i_es_error goes to dhk_rng without a synchronizer. The entropy port is synchronous to
+i_clk, and dhk_rng takes no word in a cycle with the error high.
 
 The offer register behind o_kb_valid gets its reset only at the first clock edge of
 reset, so dhk_top masks o_kb_valid with i_rst_n to keep the key bus quiet in every

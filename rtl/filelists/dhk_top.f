@@ -19,7 +19,6 @@ rtl/macros/fakeram_256x128.sv
 rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/lib/dhk_clock_gate.sv
-rtl/lib/dhk_sync.sv
 rtl/lib/dhk_mod_add.sv
 rtl/lib/dhk_mod_sub.sv
 rtl/lib/dhk_mod_mul.sv

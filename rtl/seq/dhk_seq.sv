@@ -396,7 +396,9 @@ module dhk_seq
     end
     if (dma_pending_r) o_unit_en[UNIT_DMA] = 1'b1;
     if (rng_pending_r || draw || drew_r) o_unit_en[UNIT_RNG] = 1'b1;
-    if (ks_pending_r || i_ks_busy || mode_r == MODE_SWEEP) o_unit_en[UNIT_KEYSLOT] = 1'b1;
+    // The keyslot may be gated when an abort arrives, and it must see the abort to start
+    // the zeroize of its mask.
+    if (ks_pending_r || i_ks_busy || o_ks_abort || mode_r == MODE_SWEEP) o_unit_en[UNIT_KEYSLOT] = 1'b1;
   end
 
   // ======================================================================

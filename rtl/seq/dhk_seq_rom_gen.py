@@ -327,8 +327,10 @@ def j_feed(prog, start, p, links):
 
 # Every job starts with a reseed of both Trivium instances from the entropy source, which
 # runs alongside the first memory load.
-def load_and_reseed(prog, part):
+def load_and_reseed(prog, part, open_slot=False):
     prog.segment("PHASE_LOAD")
+    if open_slot:
+        prog.at(0, "keyslot", KS_FREE["OPEN"], op="KS_OPEN")
     prog.at(0, "rng", 0, op="RNG_RESEED")
     dma_wait(prog, "DMA_LOAD", part, "ADDR_IN", cycle=1)
     prog.segment("PHASE_LOAD")
@@ -663,8 +665,9 @@ def import_key(pset):
     k = p["k"]
     prog = Program("IMPORT", pset)
 
-    # s of dk, masked by the keyslot as it streams
-    load_and_reseed(prog, "PART_DK_S")
+    # The slot is opened as the load starts, so its valid bit falls before any failure can
+    # end the job. Then s of dk, masked by the keyslot as it streams.
+    load_and_reseed(prog, "PART_DK_S", open_slot=True)
     prog.segment("PHASE_LOAD")
     prog.at(0, "keyslot", 0, op="KS_IMPORT")
     prog.draw(0, 0, keyslot=1, residues=3)

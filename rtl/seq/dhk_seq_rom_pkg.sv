@@ -185,9 +185,10 @@ package dhk_seq_rom_pkg;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001000000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.issue = 9'b101000000;
+        step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
+        step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
       11'd6: begin
         step_at.last = 1'b0;
@@ -583,9 +584,10 @@ package dhk_seq_rom_pkg;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001000000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.issue = 9'b101000000;
+        step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
+        step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
       11'd28: begin
         step_at.last = 1'b0;
@@ -1081,9 +1083,10 @@ package dhk_seq_rom_pkg;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001000000;
-        step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.issue = 9'b101000000;
+        step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
+        step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
       11'd55: begin
         step_at.last = 1'b0;

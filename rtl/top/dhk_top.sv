@@ -77,7 +77,7 @@ module dhk_top
     input  logic        i_es_valid,
     output logic        o_es_ready,
     input  logic [31:0] i_es_data,
-    input  logic        i_es_error,  // asynchronous
+    input  logic        i_es_error,
 
     // KEY BUS
     output logic         o_kb_valid,
@@ -185,7 +185,6 @@ module dhk_top
   logic ks_busy;
   logic hash_check_valid;
   logic hash_check_equal;
-  logic es_error_sync;
 
   // RANDOMNESS
   rand_alloc_t rand_alloc;
@@ -363,16 +362,6 @@ module dhk_top
       .i_en     (unit_en[UNIT_KEYSLOT]),
       .i_test_en(gate_test_en),
       .o_clk    (clk_keyslot)
-  );
-
-  // ENTROPY ERROR
-  dhk_sync #(
-      .WIDTH(1)
-  ) u_es_error_sync (
-      .i_clk  (clk_seq),
-      .i_rst_n(i_rst_n),
-      .i_async(i_es_error),
-      .o_sync (es_error_sync)
   );
 
   // HOST
@@ -847,7 +836,7 @@ module dhk_top
       .i_es_valid     (i_es_valid),
       .o_es_ready     (o_es_ready),
       .i_es_data      (i_es_data),
-      .i_es_error     (es_error_sync),
+      .i_es_error     (i_es_error),
       .o_es_failure   (rng_es_failure),
       .o_rng_underflow(rng_underflow),
       .i_alloc        (rand_alloc),
