@@ -1,17 +1,19 @@
 #!/usr/bin/env bash
-# Applies each row of the mutant table to its own copy of the tree and runs the row's test.
+# Applies each row of the mutant table, then each row of the test-bug table, to its own copy
+# of the tree and runs the row's test.
 # Usage: dv/mutants/run_mutants.sh WORK_DIR
 set -uo pipefail
 work=$(mkdir -p "$1" && cd "$1" && pwd)
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
+test_bugs=$root/dv/mutants/test_bugs.tsv
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
   local dir=$work/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  (cd "$root" && tar cf - Makefile rtl dv syn) | (cd "$dir" && tar xf -)
+  (cd "$root" && tar cf - Makefile rtl dv syn sw) | (cd "$dir" && tar xf -)
 
   # Find the line by its text; the number is only a hint.
   local target
@@ -28,11 +30,17 @@ run_one() {
   NEW_LINE="$indent$new" awk -v at="$target" 'NR == at { print ENVIRON["NEW_LINE"]; next } { print }' \
     "$dir/$file" > "$dir/$file.mutant" && mv "$dir/$file.mutant" "$dir/$file"
 
-  if ! make -s -C "$dir" BUILD=build "build/unit/$test/sim" > "$dir/build.log" 2>&1; then
+  # Top-level tests share one simulator
+  local target=build/unit/$test/sim run=$test
+  if [[ $test == top_* ]]; then
+    target=build/top/sim
+    run=top/$test
+  fi
+  if ! make -s -C "$dir" BUILD=build "$target" > "$dir/build.log" 2>&1; then
     echo "$id no-build"
     return
   fi
-  if (cd "$dir" && dv/run_tests.sh build "$test") > "$dir/run.log" 2>&1; then
+  if (cd "$dir" && dv/run_tests.sh build "$run") > "$dir/run.log" 2>&1; then
     echo "$id survived"
   else
     echo "$id killed"
@@ -42,11 +50,19 @@ export -f run_one
 export work root
 
 [ -f "$table" ] || { echo "no mutant table"; exit 1; }
+[ -f "$test_bugs" ] || { echo "no test-bug table"; exit 1; }
+rows() {
+  grep -v '^#' "$1" | awk -F '\t' 'NF >= 7' |
+    while IFS=$'\t' read -r id file line class old new test waiver; do
+      printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
+    done
+}
 results=$work/results.txt
-grep -v '^#' "$table" | awk -F '\t' 'NF >= 7' |
-  while IFS=$'\t' read -r id file line class old new test waiver; do
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
-  done | xargs -0 -n 6 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort > "$results"
+rows "$table" | xargs -0 -n 6 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort > "$results"
+
+# Deliberate test bugs each build the whole top, so two run at a time
+bug_results=$work/test_bugs.txt
+rows "$test_bugs" | xargs -0 -n 6 -P 2 bash -c 'run_one "$@"' _ | sort > "$bug_results"
 
 killed=0
 survived=0
@@ -81,6 +97,22 @@ while read -r id outcome; do
   esac
 done < "$results"
 
+# A deliberate test bug must fail its test, and none may be waived
+caught=0
+missed=0
+while read -r id outcome; do
+  if [ "$outcome" = killed ]; then
+    caught=$((caught + 1))
+    echo "$id test bug caught"
+  else
+    missed=$((missed + 1))
+    echo "$id test bug $outcome"
+  fi
+done < "$bug_results"
+
 total=$(wc -l < "$results")
+bugs=$(wc -l < "$bug_results")
 echo "mutants: $total run, $killed killed, $survived survived, $waived waived, $broken unusable"
-[ "$total" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$waived" -le 2 ]
+echo "test bugs: $bugs run, $caught caught, $missed missed"
+[ "$total" -gt 0 ] && [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ] && [ "$waived" -le 2 ] &&
+  [ "$bugs" -gt 0 ] && [ "$missed" -eq 0 ]
