@@ -129,10 +129,121 @@ checks the AXI rules of the interface specification (ID 0, no burst across
        under 3,000,000, and each unit's enabled cycles against the program's
        figure.
    * - ``top_shares``
-     - Chi-square test that each single share of s-hat, w, m' and K is
-       uniform for a fixed secret over many refreshes.
-   * - ``top_random``
-     - Random job mixes on fixed seeds with backpressure on every port.
+     - Chi-square test that each single share of s-hat, m', the CBD outputs
+       and K is uniform for a fixed secret over many refreshes (see
+       `Share uniformity`_).
+   * - ``top_random``, ``top_random_b``
+     - At least 300 random jobs on each of two seeds, checked by a
+       scoreboard against the model, with backpressure on every port, error
+       responses, entropy failures, aborts and soft resets (see
+       `Random job mix`_).
+
+Share uniformity
+----------------
+
+``top_shares`` imports an ML-KEM-512 dk into slot 0 with the key-bus policy.
+Every s-hat coefficient of the dk holds 1234, which the engine accepts because
+H(ek) covers only ek. It then decapsulates one model ciphertext 40 times. With
+the key and c fixed, every secret in the job is fixed, and each single share
+must be uniform over its range.
+
+Before a job's shares are used as samples, the recombined values are compared
+with the model: s-hat on ``o_s`` must be 1234 everywhere, the message register
+of ``dhk_decode`` must hold m', the outputs of ``dhk_cbd`` must contain r, e1,
+e2 and Decompress\ :sub:`1`\ (m'), and the key bus must offer the model's K.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 14 12 22
+
+   * - quantity
+     - port
+     - samples a share
+     - bins
+     - threshold
+   * - s-hat after the refresh of each use
+     - ``dhk_keyslot`` ``o_s``
+     - 20,480
+     - 128
+     - 195.95
+   * - m' (4-bit groups)
+     - ``dhk_decode`` ``o_msg``
+     - 2,560
+     - 16
+     - 44.77
+   * - CBD and message outputs
+     - ``dhk_cbd`` ``o_coef``
+     - 61,440
+     - 128
+     - 195.95
+   * - K (4-bit groups)
+     - ``o_kb_share0`` to ``o_kb_share2``
+     - 2,560
+     - 16
+     - 44.77
+
+Residues go into bin v * 128 / q, so a bin holds 26 or 27 values and its
+expected count is weighted by that number. The twelve tests (four quantities,
+three shares) share an overall significance of 0.001, so each uses 0.001 / 12
+after the Bonferroni correction. The thresholds are the chi-square quantiles at
+that level for 127 and 15 degrees of freedom. A test with fewer than 20
+expected samples in any bin fails.
+
+Because ``o_s`` carries the sharing that is written back, the s-hat samples of
+one job are the shares that the slot holds after that use. A refresh that is
+skipped repeats the same 512 sharings in every job and fails the test. Two
+deliberate test bugs in ``dv/mutants/test_bugs.tsv`` check this, and
+``make mutants`` runs them. T01 skips the refresh after use and T02 drives the
+residues of ``dhk_keyslot`` with zero.
+
+Random job mix
+--------------
+
+``top_random`` and ``top_random_b`` run the same generator on two seeds, in
+batches of 4 to 12 jobs, until at least 300 jobs have run. Each batch is one
+case (``seed1_batch00`` onward), so a failure is located and the later batches
+still run. A batch that fails on the slot state ends with four ZEROIZE jobs, so
+that the next batch starts from a known state.
+
+Each batch draws new conditions while the engine is idle:
+
+* memory latency from 1 to 200 cycles, ready on AR, AW and W from 25 to 100
+  percent, and R and B valid delays at the same rates,
+* ready delays and split write order on the AXI4-Lite port,
+* entropy valid from 20 to 100 percent,
+* key-bus ready from 0 to 100 percent and KEYBUS_TIMEOUT from 0 to 65,536,
+* descriptor and completion rings of 1 to 16 or 256 entries.
+
+Jobs mix KEYGEN, IMPORT, ENCAPS, DECAPS and ZEROIZE over the three parameter
+sets, four slots and both policies. DECAPS inputs are model encapsulations to
+the slot's key, the same with one bit flipped, or random bytes. IMPORT inputs
+include a wrong H(ek), an ek value from 3329 to 4095, and s values above q.
+About one job in five carries one fault: an error response (SLVERR or DECERR)
+on a burst of its input, its output or its K, or an entropy failure after a
+random number of words. About one in eleven has a descriptor fault. Software
+posts jobs in random groups, keeps up to the descriptor ring size outstanding,
+so the queue fills to eight, and reads records as they arrive. One batch in
+four has an abort or a soft reset at a random time, with a random zeroize mask.
+
+The scoreboard judges every record in ring order against the slot state that
+earlier jobs left:
+
+* record tag, number, opcode, slot and status,
+* ek of KEYGEN and c of ENCAPS in memory, K in memory or on the key bus, and
+  the number of entropy words taken,
+* under any status other than OK, no K in memory and no offer, except the
+  withdrawn offer of KEYBUS_TIMEOUT, which must last exactly KEYBUS_TIMEOUT
+  cycles,
+* under ABORTED, K in memory either absent or whole and correct,
+* STATUS.SLOT_VALID and STATUS.SLOT_POLICY at the end of each batch.
+
+Where the specification leaves a choice, the scoreboard keeps every state it
+allows. A job whose record was being written when an abort took effect may
+report either outcome, and a job that was posted but not yet fetched may or may
+not be aborted. An IMPORT or KEYGEN that was running may or may not have passed
+its checks, so its slot may be kept or emptied. Later records and the STATUS
+bits then decide between those states. The parameter set of a slot is shown
+by DECAPS with another set, and its key by later decapsulations.
 
 Formal and structural checks
 ----------------------------

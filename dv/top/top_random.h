@@ -344,8 +344,8 @@ class RandomRun {
 
     // One abort or soft reset in some batches, at a random time after the first doorbell
     uint32_t roll = pick(100);
-    bool stop_planned = roll < 20;
-    bool stop_soft = roll < 7;
+    bool stop_planned = roll < 25;
+    bool stop_soft = roll < 10;
     uint64_t stop_after = pick(60000);
     uint32_t stop_mask = chance(50) ? 0 : pick(16);
     uint64_t first_doorbell = NEVER;
@@ -377,7 +377,7 @@ class RandomRun {
           }
           if (first_doorbell == NEVER) first_doorbell = accepted;
         }
-        next_post = bench.cycle + pick(3000);
+        next_post = bench.cycle + pick(1200);
       }
 
       if (stop_planned && first_doorbell != NEVER && bench.cycle >= first_doorbell + stop_after) {
