@@ -220,11 +220,11 @@ class RandomRun {
         job.input = key.pair.dk;
         int k = dhk::params(int(d.pset)).k;
         uint32_t kind = pick(100);
-        if (kind < 7) {
+        if (kind < 12) {
           job.input[dk_hash_offset(int(d.pset)) + pick(32)] ^= uint8_t(1 + pick(255));
-        } else if (kind < 12) {
+        } else if (kind < 17) {
           put12(job.input, dk_ek_offset(int(d.pset)), pick(256 * uint32_t(k)), uint16_t(3329 + pick(767)));
-        } else if (kind < 22) {
+        } else if (kind < 27) {
           // s values from q to 4095 reduce to the same key
           for (size_t i = 0; i < size_t(256 * k); ++i) {
             uint16_t value = get12(job.input, 0, i);
