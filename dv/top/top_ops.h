@@ -79,7 +79,7 @@ inline bool under_scope(const std::string& scope, const std::string& parent) {
 }
 
 // Index of a generate block in a scope name, written either as name[i] or name__BRA__i__KET__.
-inline int generate_index(const std::string& scope, const std::string& block) {
+inline int block_index(const std::string& scope, const std::string& block) {
   for (const char* open : {"[", "__BRA__"}) {
     std::string key = block + open;
     size_t at = scope.find(key);
@@ -97,13 +97,13 @@ inline uint64_t element(const SignalRef& ref, size_t index, size_t element_bytes
 
 // POLYNOMIAL BANKS
 // Slot s of engine i is one 64 x 64 RAM, coefficient 4w + j in bits 16j to 16j + 11 of word w.
-class PolyBanks {
+class KemBanks {
  public:
-  PolyBanks(const Signals& signals, const std::string& poly_scope) {
+  KemBanks(const Signals& signals, const std::string& poly_scope) {
     for (const auto& ref : signals.all()) {
       if (ref.name != "mem" || !under_scope(ref.scope, poly_scope)) continue;
-      int engine = generate_index(ref.scope, "g_engine");
-      int slot = generate_index(ref.scope, "g_slot");
+      int engine = block_index(ref.scope, "g_engine");
+      int slot = block_index(ref.scope, "g_slot");
       if (engine < 0 || engine >= SHARES || slot < 0 || slot >= SLOTS || ref.bytes != WORDS * 8) continue;
       rams_[size_t(engine)][size_t(slot)] = ref;
     }
@@ -282,7 +282,7 @@ class KemProbes {
     key_mem = signals.find(keyslot_scope, "o_key_mem");
     bits_loaded = signals.find(rng_scope, "bits_loaded");
     bits_generated = signals.find(rng_scope, "bits_generated");
-    banks.reset(new PolyBanks(signals, poly_scope));
+    banks.reset(new KemBanks(signals, poly_scope));
   }
 
   std::string poly_scope, mkeccak_scope, keyslot_scope, rng_scope;
@@ -292,7 +292,7 @@ class KemProbes {
   SignalRef poly_cmd_valid, poly_cmd, mk_cmd_valid, mk_cmd, mk_done, seed, key_low, key_high, rho_valid, rho;
   SignalRef word_sh_valid, word_sh, key_in_valid, key_in, key_mem_valid, key_mem;
   SignalRef bits_loaded, bits_generated;
-  std::unique_ptr<PolyBanks> banks;
+  std::unique_ptr<KemBanks> banks;
 
   // Per job
   std::vector<std::array<Bytes, SHARES>> g_seeds;  // i_seed of dhk_mkeccak at each MK_G, per share
