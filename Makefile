@@ -90,6 +90,54 @@ formal:
 mutants:
 	dv/mutants/run_mutants.sh $(BUILD)/mutants
 
+# COVERAGE
+# Every unit test and the top-level simulator are rebuilt with line and branch coverage and run
+# on their seeds from make test. The counts are merged by source position, so a statement or a
+# branch arm counts as covered when any test reaches it in any instance.
+COV := $(BUILD)/coverage
+COV_MIN := 90
+COV_WAIVERS := dv/coverage/waivers.vlt $(COV)/assertions.vlt
+COV_VFLAGS := $(VFLAGS) --coverage-line $(abspath $(COV_WAIVERS))
+COV_TOP_MODEL := $(COV)/top/model
+COV_TOP_CXXFLAGS := $(CXXFLAGS) -DVM_COVERAGE=1 -I$(CURDIR)/dv/top -I$(COV_TOP_MODEL) \
+	-I$(VERILATOR_INCLUDE) -I$(VERILATOR_INCLUDE)/vltstd
+COV_TOP_OBJS := $(addprefix $(COV)/top/obj/,$(addsuffix .o,$(basename $(notdir $(TOP_TB_SRC) $(MODEL_SRC)))))
+COV_TESTS := $(UNIT_TESTS) $(addprefix top/,$(TOP_TESTS))
+
+.PHONY: coverage
+coverage: $(addprefix $(COV)/unit/,$(addsuffix /sim,$(UNIT_TESTS))) $(COV)/top/sim
+	rm -f $(COV)/logs/*.dat
+	dv/run_tests.sh $(COV) $(COV_TESTS)
+	dv/coverage/report.sh $(COV) $(COV_MIN) $(COV_TESTS)
+
+# Code between `ifndef SYNTHESIS and its `endif holds the assertions and the logic that only they
+# read. It is never synthesized, and its failure arms must never run, so it is left out.
+$(COV)/assertions.vlt: $(RTL_SRC)
+	@mkdir -p $(dir $@)
+	@{ echo '`verilator_config'; awk '/^`ifndef SYNTHESIS/ { start = FNR } \
+		start && /^`endif/ { printf "coverage_off -file \"%s\" -lines %d-%d\n", FILENAME, start, FNR; start = 0 }' \
+		$(filter-out rtl/macros/%,$(filter %.sv,$(RTL_SRC))); } > $@
+
+$(COV_TOP_MODEL)/libVdhk_top.a: dv/top/boundary.vlt $(COV_WAIVERS) $(RTL_SRC)
+	@mkdir -p $(COV_TOP_MODEL)
+	verilator $(filter-out --exe,$(COV_VFLAGS)) -f rtl/filelists/dhk_top.f --top-module dhk_top --public-flat-rw \
+		dv/top/boundary.vlt -Mdir $(COV_TOP_MODEL) > $(COV_TOP_MODEL)/build.log 2>&1 \
+		|| { tail -40 $(COV_TOP_MODEL)/build.log; exit 1; }
+
+$(COV)/top/obj/%.o: %.cpp $(TB_SRC) $(COV_TOP_MODEL)/libVdhk_top.a
+	@mkdir -p $(dir $@)
+	$(CXX) $(COV_TOP_CXXFLAGS) -c -o $@ $<
+
+$(COV)/top/sim: $(COV_TOP_OBJS) $(COV_TOP_MODEL)/libVdhk_top.a
+	$(CXX) -o $@ $(COV_TOP_OBJS) $(COV_TOP_MODEL)/libVdhk_top.a $(COV_TOP_MODEL)/libverilated.a -lcrypto -pthread -latomic
+
+$(COV)/unit/%/sim: dv/unit/%/files.f $(COV_WAIVERS) $$(wildcard dv/unit/$$*/*) $(MODEL_SRC) $(TB_SRC) $(RTL_SRC)
+	@mkdir -p $(dir $@)
+	verilator $(COV_VFLAGS) -f dv/unit/$*/files.f \
+		$(abspath $(wildcard dv/unit/$*/*.cpp) $(MODEL_SRC)) \
+		-CFLAGS "$(CXXFLAGS)" -LDFLAGS -lcrypto -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 \
+		|| { tail -40 $(dir $@)build.log; exit 1; }
+
 clean:
 	rm -rf $(BUILD)
 

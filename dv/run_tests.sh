@@ -29,6 +29,8 @@ run_one() {
       cmd+=("+verilator+seed+$seed" "+verilator+rand+reset+2")
       ;;
   esac
+  # Only a coverage build writes this file.
+  export DHK_COVERAGE_FILE=${log%.log}.dat
   (cd "$root" && timeout 900 "${cmd[@]}") > "$log" 2>&1
   echo $? > "$log.status"
 }
