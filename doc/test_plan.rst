@@ -208,6 +208,89 @@ Cover points
 * Residue buffer below a quarter full.
 * Doorbell during the sweep, in FATAL and in the first cycle after reset.
 
+Coverage
+--------
+
+``make coverage`` builds every unit test and the top-level simulator again
+with Verilator line and branch coverage (``--coverage-line``) and runs them on
+their seeds from ``dv/tests/cases/seeds.txt``, as ``make test`` does. The model
+tests contain no RTL and are not run. Each run writes its counts next to its
+log. We merge the counts by source position (``dv/coverage/report.sh``), so a
+statement block or a branch arm is one point, covered when any test reaches it
+in any instance of its module.
+
+The target prints line and branch coverage of ``rtl/`` and the 20 least covered
+files, and writes annotated sources to ``coverage/report/annotated`` in the
+build folder. It fails when either figure is below 90 %, when a test fails
+outside ``dv/known_issues.txt``, when a test writes no counts, or when the
+report cannot be read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - excluded
+     - reason
+   * - files under ``dv/``
+     - Testbench modules and the formal harnesses run by the SVA unit tests
+       are not product RTL.
+   * - ``rtl/macros``
+     - Simulation models of the ASAP7 SRAM macros, which the layout replaces
+       with the macros.
+   * - code between ```ifndef SYNTHESIS`` and its ```endif``
+     - Assertions and the logic that only they read. It is never synthesized,
+       and its arms that flag a violation must not run in a passing test. The
+       line ranges are taken from the sources at each build, so they follow
+       edits.
+
+Functions declared in packages are counted from the top-level simulator only,
+because Verilator leaves their points out of the coverage file of a unit build.
+The generated step table of ``dhk_seq_rom_pkg`` is such a function, and each of
+its rows is one line point, so the line figure includes whether every program
+step ran.
+
+Every flop starts from a random value, so the cycles before reset can reach
+arms that are unreachable afterwards, such as the default of a case that lists
+every state. Such arms count as covered.
+
+Some things are not measured:
+
+* Toggle, expression and state-machine coverage.
+* The cover points listed above. They are not yet written as cover properties
+  or covergroups, so no run counts them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 35 20
+
+   * - figure
+     - target
+     - result
+     - measured by
+   * - line coverage of ``rtl/``
+     - 90 %
+     - 99.8 % (1,756 of 1,760 points)
+     - ``make coverage``
+   * - branch coverage of ``rtl/``
+     - 90 %
+     - 99.8 % (1,124 of 1,126 points)
+     - ``make coverage``
+
+These points were not reached in that run:
+
+* ``dhk_seq`` ``COND_KEYBUS`` arm of the step condition. No program step
+  uses that condition.
+* ``dhk_seq``, an abort or soft reset still pending when the clear after a
+  failed job ends, which starts a second clear with its zeroize. No test
+  writes CTRL during that clear.
+* ``dhk_keyslot_public``, the t-hat write with two coefficients held. A
+  polynomial of 256 coefficients ends with one coefficient in its last word,
+  so this arm cannot be reached.
+* ``dhk_xof`` and ``dhk_seq_rom_pkg``, the defaults of cases that list every
+  phase or every program.
+* ``dhk_poly_pkg``, the failing arm of ``pad_clear``, which only the
+  assertion ``a_bank_pad_clear`` calls.
+
 Measurements
 ------------
 
