@@ -44,7 +44,7 @@ struct Measure {
   uint64_t seq_enabled = 0;     // o_seq_clk_en of dhk_host
   uint64_t dma_job = 0;         // o_dma_clk_en with i_seq_dma_en
   uint64_t dma_ring = 0;        // o_dma_clk_en for ring traffic alone
-  UnitCounts units{};           // o_unit_en of dhk_seq
+  EnableMeter enables;          // o_unit_en of dhk_seq
   uint64_t bits_loaded = 0;     // change of bits_loaded of dhk_rng
   uint64_t bits_generated = 0;  // change of bits_generated of dhk_rng
   std::array<uint64_t, FreshBits::CONSUMERS> consumer_bits{};
@@ -66,13 +66,13 @@ struct Probes {
         boundaries(signals),
         banks(signals, boundaries.poly_scope),
         lane(signals),
-        fresh(signals, seq) {
+        fresh(signals, seq),
+        enables(signals) {
     host = outermost(signals, {"o_seq_clk_en", "o_dma_clk_en", "i_seq_dma_en", "o_desc_req_valid", "o_job_valid"});
     rng = outermost(signals, {"i_alloc", "o_rand_mkeccak", "o_seed", "bits_loaded", "bits_generated"});
     seq_en = signals.find(host, "o_seq_clk_en");
     dma_en = signals.find(host, "o_dma_clk_en");
     seq_dma_en = signals.find(host, "i_seq_dma_en");
-    unit_en = signals.find(seq, "o_unit_en");
     bits_loaded = signals.find(rng, "bits_loaded");
     bits_generated = signals.find(rng, "bits_generated");
   }
@@ -88,11 +88,12 @@ struct Probes {
   bool rng_found() const { return bits_loaded.found() && bits_generated.found(); }
 
   std::string seq, host, rng;
-  SignalRef seq_en, dma_en, seq_dma_en, unit_en, bits_loaded, bits_generated;
+  SignalRef seq_en, dma_en, seq_dma_en, bits_loaded, bits_generated;
   BoundaryProbes boundaries;
   PolyBanks banks;
   LaneProbe lane;
   FreshBits fresh;
+  EnableMeter enables;
 };
 
 // Key parts as the units stream them: s-hat and t-hat decoded from dk, and z.
@@ -205,23 +206,6 @@ void check_boundaries(const BoundaryProbes& probes, const dhk::DecapsTrace& trac
            what, probes.public_unmask_cycles);
 }
 
-void print_units(const char* label, const UnitCounts& units) {
-  std::printf("  %s", label);
-  for (int u = 0; u < UNITS; ++u) std::printf(" %s %lu", UNIT_NAMES[u], (unsigned long)units[size_t(u)]);
-  std::printf("\n");
-}
-
-void check_units(const UnitCounts& measured, const char* program, int pset, long& tb_checks, const char* what) {
-  const ProgramEnables* row = find_enables(program, pset);
-  TB_CHECK(row != nullptr, "%s: the enable table has no %s row for set %d", what, program, pset);
-  if (!row) return;
-  for (int u = 0; u < UNITS; ++u) {
-    if (row->cycles[size_t(u)] == NOT_FIXED) continue;
-    TB_CHECK(measured[size_t(u)] == row->cycles[size_t(u)], "%s: %s enabled %lu cycles, table %lu", what,
-             UNIT_NAMES[u], (unsigned long)measured[size_t(u)], (unsigned long)row->cycles[size_t(u)]);
-  }
-}
-
 const char* const SET_NAMES[3] = {"512", "768", "1024"};
 const char* const C_KINDS[6] = {"model", "openssl", "u_flip0", "u_flip1", "v_flip0", "v_flip1"};
 
@@ -266,7 +250,8 @@ TOP_TEST(top_decaps) {
   BoundaryProbes& boundaries = probes.boundaries;
   TB_CHECK(signals.count() > 0, "no public signals, the build needs --public-flat-rw");
   TB_CHECK(probes.host_found(), "dhk_host clock enables not found by its documented ports");
-  TB_CHECK(probes.unit_en.found(), "o_unit_en of dhk_seq not found by its documented ports");
+  TB_CHECK(probes.enables.found(), "dhk_seq ports for the enable counts not found:%s",
+           probes.enables.missing().c_str());
   TB_CHECK(probes.rng_found(), "bits_loaded and bits_generated of dhk_rng not found");
   TB_CHECK(boundaries.found(), "documented ports of dhk_poly (%s), dhk_mkeccak (%s) or dhk_keyslot (%s) not found",
            boundaries.poly_scope.c_str(), boundaries.mkeccak_scope.c_str(), boundaries.keyslot_scope.c_str());
@@ -283,10 +268,7 @@ TOP_TEST(top_decaps) {
       if (probes.seq_en.value()) ++measure.seq_enabled;
       if (probes.dma_en.value()) ++(probes.seq_dma_en.value() ? measure.dma_job : measure.dma_ring);
     }
-    if (probes.unit_en.found()) {
-      uint64_t enabled = probes.unit_en.value();
-      for (int u = 0; u < UNITS; ++u) measure.units[size_t(u)] += enabled >> u & 1;
-    }
+    probes.enables.step();
   });
 
   // One job from idle with every probe counting
@@ -296,12 +278,15 @@ TOP_TEST(top_decaps) {
     probes.banks.clear();
     probes.lane.clear();
     probes.fresh.clear();
+    probes.enables.clear();
     uint64_t loaded_before = probes.rng_found() ? probes.bits_loaded.value() : 0;
     uint64_t generated_before = probes.rng_found() ? probes.bits_generated.value() : 0;
     counting = true;
     result = sw.run(desc);
     counting = false;
     measure.cycles = result.cycles;
+    probes.enables.close();
+    measure.enables = probes.enables;
     measure.consumer_bits = probes.fresh.bits;
     measure.keystream_bits = probes.fresh.keystream_bits;
     measure.unallocated_loads = probes.fresh.unallocated_loads;
@@ -352,7 +337,7 @@ TOP_TEST(top_decaps) {
                key_number, status_name(result.record.status));
       TB_CHECK(result.entropy_words == RESEED_WORDS, "IMPORT took %ld entropy words", result.entropy_words);
       std::printf("IMPORT set %d key %d: %lu cycles\n", pset, key_number, (unsigned long)result.cycles);
-      print_units("enabled:", imports[size_t(pset)].back().units);
+      print_enables("enabled:", imports[size_t(pset)].back().enables);
       uint32_t valid = sw.slot_valid();
       TB_CHECK(valid & (1u << key_number), "set %d: STATUS.SLOT_VALID 0x%x after IMPORT into slot %d", pset, valid,
                key_number);
@@ -494,21 +479,19 @@ TOP_TEST(top_decaps) {
 
     // ENABLED CYCLES PER SET
     bench.begin_case(std::string("enables_") + set_name);
-    TB_CHECK(probes.unit_en.found(), "o_unit_en of dhk_seq not found");
     for (const Measure& import : imports[size_t(pset)]) {
-      check_units(import.units, "IMPORT", pset, tb_checks, "IMPORT");
+      check_enables(import.enables, "IMPORT", pset, tb_checks, "IMPORT");
     }
     for (const JobRecord* job : set_jobs) {
-      check_units(job->measure.units, "DECAPS", pset, tb_checks, job->name.c_str());
+      check_enables(job->measure.enables, "DECAPS", pset, tb_checks, job->name.c_str());
       const Measure& first = set_jobs.front()->measure;
       if (job->split == set_jobs.front()->split) {
-        TB_CHECK(job->measure.units == first.units && job->measure.seq_enabled == first.seq_enabled &&
-                     job->measure.dma_job == first.dma_job,
-                 "%s: unit, dhk_seq or job dhk_dma enables differ from %s", job->name.c_str(),
+        TB_CHECK(job->measure.seq_enabled == first.seq_enabled && job->measure.dma_job == first.dma_job,
+                 "%s: dhk_seq or job dhk_dma enables differ from %s", job->name.c_str(),
                  set_jobs.front()->name.c_str());
       }
     }
-    if (!set_jobs.empty()) print_units("enabled:", set_jobs.front()->measure.units);
+    if (!set_jobs.empty()) print_enables("enabled:", set_jobs.front()->measure.enables);
 
     // FRESH BITS PER SET
     // Each consumer's bits are counted outside dhk_rng from the allocation and the consumer's
