@@ -53,103 +53,114 @@ value from the design.
        found by the port names their documents give, so the harness needs no
        instance names.
 
-Running a test
---------------
+Building and running
+--------------------
 
-Every test is a file ``dv/top/tests/<name>.cpp`` entered through ``TOP_TEST(name)``,
-and all of them link into one simulator that runs the test named by ``+test=NAME``.
-The seed of each test is a line in ``dv/tests/cases/seeds.txt``.
+Every test is a file ``dv/top/tests/<name>.cpp`` that opens with ``TOP_TEST(name)``.
+All of them link into one simulator, ``$(BUILD)/top/sim``, against a library build of
+``dhk_top``. Verilator compiles the RTL once into ``$(BUILD)/top/model/libVdhk_top.a``
+with ``--public-flat-rw`` and ``dv/top/boundary.vlt``, so that the probes can reach
+signals inside the units. The library is rebuilt only when the RTL changes, which takes
+about five minutes, and a changed test recompiles only its own object. The simulator
+runs the test named by ``+test=NAME``.
 
 .. code-block:: sh
 
-   make BUILD=build build/top/sim
-   dv/run_tests.sh build top/top_decaps
+   make build/top/sim               # or make BUILD=dir dir/top/sim
+   dv/run_tests.sh build top/top_decaps top/top_enables
+   make test                        # every unit, model and top-level test
 
-A test declares its cases before it starts and opens them one at a time. Each case
-prints ``PASS test:case`` or ``FAIL test:case`` when it closes, and the closing line of
-the test follows the last case. A failed check or an RTL assertion inside a case fails
-that case, and the test carries on with the next one wherever the engine can still
-run. A planned case that was never reached, for example after the watchdog, fails as
-``not run``. The port rules of ``Bench`` are checked at every case boundary and fail
-the case that closes. A check made before the first case fails the case ``frame``.
-``dv/run_tests.sh`` tolerates a
-failed case only if ``dv/known_issues.txt`` lists it as ``test:case``.
+``make test`` takes the list of top-level tests from the files in ``dv/top/tests``.
+``dv/run_tests.sh`` runs each test with the seed that ``dv/tests/cases/seeds.txt``
+gives it (a test without a seed line fails), with ``+verilator+rand+reset+2`` so that
+every flop starts from a random value, and with a limit of 1,800 s. The log of a test
+is ``logs/top_<name>.log`` in the build folder.
+
+Two tests must never define the same class or inline function in namespace ``top``
+with different bodies, because they share one binary. Code local to a test stays in
+an anonymous namespace, and a class in a shared header has a name of its own.
+
+Cases and known issues
+----------------------
+
+A test declares its cases with ``tb::plan_cases`` before it starts and opens them one
+at a time with ``tb::begin_case``, and ``tb::finish`` closes the last one and prints the
+closing line of the test. Each case prints ``PASS test:case`` or ``FAIL test:case``.
+A failed check or an RTL assertion inside a case fails that case, and the test carries
+on with the next one wherever the engine can still run. A planned case that was never
+reached, for example after the watchdog, fails as ``not run``. The port rules of
+``Bench`` are checked at every case boundary and fail the case that closes. A check
+that fails or an assertion that fires before the first case or after the last fails
+the case ``frame``.
+
+``dv/run_tests.sh`` judges a test case by case. A failed case is tolerated only if
+``dv/known_issues.txt`` lists it as ``test:case`` with a one-line reason, and a listed
+case that passes is reported so that its line can be removed. The test must still
+reach its closing line, and a test in which no check ran fails.
 
 Every test has a watchdog on the total cycle count, and every wait inside a test has
-its own limit. The log gives the wall time of every case and of the whole test, so
-that the slow cases can be found when the run outgrows its CI budget.
+its own limit. The log gives the wall time of every case and of the whole test.
 
 Tests
 -----
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 52 30
+   :widths: 22 78
 
    * - test
      - what it checks
-     - cases
    * - ``top_smoke``
-     - One IMPORT and one DECAPS at ML-KEM-768 with its own minimal bench, the
-       recombined streams named in ``doc/units/dhk_top.rst`` against the model in
-       dataflow order, and the AXI rules.
-     - ``sweep``, ``import_768_key0``, ``decaps_768_key0_model``,
-       ``boundaries_768_key0_model``, ``axi_protocol``
+     - One IMPORT and one DECAPS at ML-KEM-768 on a minimal bench, with the
+       recombined streams of ``doc/units/dhk_top.rst`` against the model in
+       dataflow order and the AXI rules.
    * - ``top_decaps``
-     - Two model keys per parameter set, imported into slots 0 and 1. For each
-       key, DECAPS of a model ciphertext, of an OpenSSL ciphertext to the same
-       ek, and of ciphertexts with one bit flipped twice in u and twice in v.
-       K is read from memory and compared with the model (K-bar for the altered
-       ones, which OpenSSL confirms). Each job must write only K and its record
-       and take exactly ten entropy words. Every other c crosses a 4 KB
-       boundary. The boundaries listed below are checked in every job. Per set,
-       the latency, the enabled cycles and the fresh bits, then the idle
-       figures.
-     - Per set, ``import_<set>_key<n>``, then ``decaps_<set>_key<n>_<c>``
-       and ``boundaries_<set>_key<n>_<c>`` for each c (``model``,
-       ``openssl``, ``u_flip0``, ``u_flip1``, ``v_flip0``, ``v_flip1``),
-       then ``latency_<set>``, ``enables_<set>`` and ``fresh_bits_<set>``.
-       After the last set, ``idle_inputs_held``, ``idle_flops``,
-       ``idle_clock_enables`` and ``decaps_after_idle``.
+     - Two model keys per set and six ciphertexts per key (model, OpenSSL, two
+       bit flips in u and two in v), K against the model and OpenSSL, the unit
+       boundaries below, and per set the latency, enabled cycles and fresh bits,
+       then the idle figures.
+   * - ``top_enables``
+     - One IMPORT, DECAPS, ENCAPS, KEYGEN and ZEROIZE at every set under the
+       memory policy, each unit's enabled cycles against the clock-enable table.
    * - ``top_import_errors``
-     - HASH_MISMATCH and EK_MODULUS (values 3329 and 4095) over a valid slot,
-       which is then empty and gives SLOT_EMPTY. EK_MODULUS on an ENCAPS input,
-       with nothing written. s values from 3329 to 4095 at every parameter
-       set, checked with valid and altered c. DMA_READ on the first, a middle
-       and the last burst of a dk, and ES_FAILURE, each leaving the slot
-       empty. Descriptor checks give BAD_DESCRIPTOR with no entropy drawn, no
-       read other than the descriptor, and the target slot unchanged.
-     - ``hash_mismatch``, ``ek_modulus_<value>``, ``encaps_ek_modulus``,
-       ``unreduced_s_<set>_key<n>``, ``dma_read_first``, ``dma_read_middle``,
-       ``dma_read_last``, ``es_failure``, ``refusal_setup``, one
-       ``refuse_<field>`` case per descriptor check, ``slot0_after_refusals``
+     - HASH_MISMATCH, EK_MODULUS, s values from 3329 to 4095, DMA_READ on the
+       first, a middle and the last dk burst, ES_FAILURE and every descriptor
+       check, with the slots left as the specification says.
    * - ``top_host``
-     - Ten jobs posted at once, with STATUS.QUEUED peaking at exactly 8. A
-       completion ring of four entries holding back fetches until COMP_HEAD
-       moves. A doorbell after 10,500 idle cycles. Abort with six jobs taken
-       and a zeroize mask. Soft reset with jobs taken, then a clean job from
-       count zero. ``i_rst_n`` in the load and compute phases with a STATUS
-       read in the first cycle after reset. The W1C interrupt, IRQ_ENABLE
-       masking and the ERROR cause. Jobs under backpressure on every channel.
-     - ``import_768_slots``, ``queue_depth``, ``completion_ring_full``, ``doorbell_after_idle``,
-       ``abort_queued``, ``slots_after_abort``, ``soft_reset``,
-       ``reset_load_phase``, ``reset_compute_phase``, ``interrupt``,
-       ``backpressure``
+     - Queue depth of eight, a full completion ring, a doorbell after a long
+       idle stretch, abort and soft reset with jobs taken, ``i_rst_n`` in the
+       load and compute phases, interrupt causes and backpressure.
    * - ``top_keybus``
-     - Key-bus delivery with ready always and at random, ready in the last
-       cycle before the timeout, timeout with ready held low (the offer lasts
-       exactly KEYBUS_TIMEOUT cycles, and a value of zero counts as one), abort
-       and soft reset during an offer, ENCAPS and KEYGEN with the key-bus
-       policy, and KEYBUS_LOCK (set by writing 1, kept through soft reset,
-       cleared by ``i_rst_n``).
-     - ``ready_always``, ``ready_random``, ``timeout_ready_last_cycle``,
-       ``timeout_ready_low``, ``job_after_timeout``, ``timeout_zero``,
-       ``abort_during_offer``, ``soft_reset_during_offer``,
-       ``encaps_keybus``, ``keygen_keybus``, ``decaps_generated_key``,
-       ``lock``
+     - Key-bus delivery with ready always and at random, the timeout edge and
+       KEYBUS_TIMEOUT of zero, abort and soft reset during an offer, ENCAPS and
+       KEYGEN under the key-bus policy, and KEYBUS_LOCK.
+   * - ``top_keygen``
+     - KEYGEN at every set and policy from the logged entropy words, ek against
+       the model, OpenSSL encapsulation to it, and KEYGEN over a resident key.
+   * - ``top_encaps``
+     - ENCAPS at every set and policy, c and K against the model for the logged
+       m, and EK_MODULUS on a t-hat value at the first, a middle and the last
+       coefficient.
+   * - ``top_zeroize``
+     - ZEROIZE of slots holding imported and generated keys and of an empty
+       slot, then SLOT_EMPTY on the cleared slot and a correct DECAPS next to it.
+   * - ``top_faults``
+     - AXI read and write errors, abort, abort with a zeroize mask, soft reset,
+       ``i_rst_n``, entropy errors and key-bus timeouts in every phase of every
+       program, with records, outputs and slots checked against a clean run.
+   * - ``top_reset``
+     - ``i_rst_n`` and soft reset while idle and in mid-traffic of each program,
+       first-cycle register accesses, ``i_es_error`` timing and the ring
+       registers written while busy.
+   * - ``top_shares``
+     - Chi-square uniformity of each single share of s-hat, m', the CBD outputs
+       and K over 40 DECAPS of one ciphertext.
+   * - ``top_random``, ``top_random_b``
+     - At least 300 random jobs on each of two seeds under random port timing,
+       faults, aborts and soft resets, judged by a scoreboard against the model.
 
-Each test also has a first case (``sweep`` or ``sweep_and_import``) for the reset,
-the sweep and the ring setup.
+Each test opens with a case (``sweep`` or ``sweep_and_import``) for the reset, the sweep
+and the ring setup. In the log every case starts with a line ``case test:name``.
 
 Unit boundaries
 ---------------
@@ -241,11 +252,11 @@ only with jobs whose c has the same 4 KB split.
      - change over the job
      - the consumer total plus the reseed fill, and the keystream blocks that
        the allocations advance plus those of the fill
-   * - enabled cycles per unit and job
-     - ``o_unit_en`` of ``dhk_seq``, and ``o_seq_clk_en`` and ``o_dma_clk_en`` of
+   * - enabled cycles per unit and job (also ``top_enables``, for every program)
+     - ``o_unit_en`` of ``dhk_seq`` with W from its command and done ports, and ``o_seq_clk_en`` and ``o_dma_clk_en`` of
        ``dhk_host`` with ``dhk_dma`` split by ``i_seq_dma_en`` into job and ring
        traffic
-     - the clock-enable table of the architecture document, identical per set
+     - the clock-enable table of the architecture notes, with W measured per job
    * - toggles outside ``dhk_host`` over 10,000 idle cycles
      - snapshot of every public signal after each clock edge
      - zero
@@ -259,10 +270,27 @@ not allocated is counted as an error. ``top_decaps`` prints the ML-KEM-768 figur
 consumer in its log.
 
 The expected enabled cycles are typed into ``dv/top/top_enables.h`` from the
-clock-enable table of the architecture document, one row per
-program and parameter set, and nowhere else. A unit that the table does not fix (one
-that waits on memory, for example) is marked there and left out of the comparison.
-A job without a row fails its ``enables_<set>`` case.
+clock-enable table of the architecture notes, one row per program and set, and nowhere
+else. ``EnableMeter`` in the same header counts ``o_unit_en`` of ``dhk_seq`` from the
+doorbell to the interrupt, together with the wait cycles that a "+ W" figure leaves
+out. These are found on the command and done ports of ``dhk_seq``. A command that runs
+until its done (LOAD, WRITE and STORE_K of ``dhk_dma``, RESEED and SECRET of
+``dhk_rng``, IMPORT, LOAD_EK, FILL_Z and KEY_OUT of ``dhk_keyslot``) counts its issue
+cycle in the table and every later cycle up to and including its done as W. The draw
+window of IMPORT runs to the end of the program, so every ``dhk_rng`` cycle that it
+holds is W as well, unless an RNG_CLEAR holds it too. The opcodes are taken from the
+top bits of ``dma_cmd_t`` and ``ks_cmd_t`` and the low bits of ``rng_cmd_t``.
+
+The keyslot figures of the table leave out cycles held only by ``o_busy`` of
+``dhk_keyslot``. The meter follows each keyslot command for the enable that the
+``dhk_seq`` document gives it, with the read lengths taken from the keyslot timing
+table (READ_S 260, READ_Z 10, READ_T 259, READ_RHO and READ_HEK 11, ZEROIZE 362), and
+subtracts the enabled cycles in which ``o_busy`` is high outside all of them.
+
+Every unit must then meet its row exactly: the figure alone, or the figure plus its
+own W where the table marks "+ W". A unit without "+ W" must see no wait, and a unit
+with it must be enabled in every one of its wait cycles. A job without a row, or with
+a command that never reports done, fails its case.
 
 The idle figure is taken twice. In the first window every input is held, so no
 signal outside ``dhk_host`` may change at all. In the second the memory model and the
@@ -276,5 +304,10 @@ nothing cannot pass.
 Known gaps
 ----------
 
-* Port probes cover DECAPS only. KEYGEN and ENCAPS appear in ``top_keybus``, and
-  ENCAPS once more in ``top_import_errors``.
+* The boundary table above is checked for DECAPS only. The boundary checks of KEYGEN
+  and ENCAPS belong to ``top_keygen`` and ``top_encaps``.
+* The enabled cycles are compared under the memory policy only. Under the key-bus
+  policy the K output waits on the bus and ``top_enables`` does not run that case.
+* Cycles held only by ``o_busy`` of ``dhk_keyslot`` are found from the meter's own
+  list of keyslot enables. No job of ``make test`` has had such a cycle yet, so a
+  mistake in that list would not show.
