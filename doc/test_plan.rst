@@ -107,23 +107,15 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        idle stretch, abort and soft reset with jobs taken, ``i_rst_n`` in the
        load and compute phases, the interrupt causes and backpressure on every
        channel.
-   * - ``top_rings``
-     - Ring sizes 1 to 256, counts across the 16-bit wrap, full completion
-       ring holding back fetches, descriptor reuse after DESC_HEAD, one
-       record per descriptor in ring order.
-   * - ``top_slots``
-     - Jobs meeting on one slot: DECAPS behind IMPORT, KEYGEN and ZEROIZE of
-       the same slot, DECAPS with the wrong parameter set, output buffers
-       read by the next job, overlapping input and output buffers.
-   * - ``top_errors``
-     - DMA_READ and DMA_WRITE on every burst position, ES_FAILURE, descriptor
-       checks one field at a time, slots left as the specification says.
-   * - ``top_abort``
-     - Abort in every job phase with each zeroize mask, K never half
-       written, all taken jobs ABORTED in order, the next job runs.
-   * - ``top_fatal``
-     - Descriptor read error and record write error with jobs queued, no
-       further records, soft reset recovers.
+   * - ``top_enables``
+     - One job of every program at every set under the memory policy, with
+       each unit's enabled cycles against the clock-enable table.
+   * - ``top_zeroize``
+     - ZEROIZE of imported, generated and empty slots, SLOT_EMPTY afterwards,
+       and the neighbouring slot still correct.
+   * - ``top_faults``
+     - AXI errors, abort, abort with a zeroize mask, soft reset, ``i_rst_n``,
+       entropy errors and key-bus timeouts in every phase of every program.
    * - ``top_reset``
      - ``i_rst_n`` in every job phase with the memory model reset alongside,
        soft reset in every phase, a register access and a doorbell in the
@@ -138,6 +130,45 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        uniform for a fixed secret over many refreshes.
    * - ``top_random``
      - Random job mixes on fixed seeds with backpressure on every port.
+
+Five tests of the first plan were not built under their own names. Part of
+what they were to check is done by the cases below, and the rest is not built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - planned
+     - checked by
+     - not built
+   * - ``top_rings``
+     - ``top_host:queue_depth`` and ``top_host:completion_ring_full``, the
+       ``host`` unit test for counts across the 16-bit wrap, and the ring
+       sizes that ``top_random`` draws for each batch
+     - descriptor reuse after DESC_HEAD at the top level
+   * - ``top_slots``
+     - ``top_keybus:decaps_generated_key``, ``top_keygen:keygen_<set>_over_key``,
+       ``top_zeroize:decaps_slot2_after_zeroize`` and
+       ``top_import_errors:refuse_decaps_wrong_pset``
+     - an output buffer read by the next job, and overlapping input and
+       output buffers
+   * - ``top_errors``
+     - ``top_faults`` cases ``<job>-axi_read_*-load``, ``-axi_write_*-output``,
+       ``-axi_write_*-k_burst`` and ``-es_error-load``,
+       ``top_import_errors:dma_read_first``, ``dma_read_middle``,
+       ``dma_read_last``, ``es_failure`` and the ``refuse_*`` cases
+     - write errors on the first and last bursts (``top_faults`` uses the
+       burst that holds the middle byte)
+   * - ``top_abort``
+     - ``top_faults`` cases ``<job>-abort-<phase>`` and
+       ``<job>-abort_zeroize-<phase>``, ``top_host:abort_queued`` and
+       ``slots_after_abort``, ``top_keybus:abort_during_offer``
+     - every zeroize mask (each case uses one)
+   * - ``top_fatal``
+     - ``top_faults`` cases ``<job>-axi_read_*-fetch`` and
+       ``<job>-axi_write_*-completion``, which check FATAL, no further record,
+       an ignored abort and the soft reset out of FATAL
+     - FATAL with further jobs queued behind the failing one
 
 Formal and structural checks
 ----------------------------
@@ -232,9 +263,11 @@ never rewritten from a result.
      - ``top_decaps`` cases ``fresh_bits_<set>``, counted at the allocation
        and checked against the counters of ``dhk_rng``
      - ML-KEM-768 DECAPS under 3,000,000
-   * - enabled cycles per unit, IMPORT and DECAPS per set
-     - ``top_decaps`` cases ``enables_<set>``, probes on the clock-gate enables
-     - equal to the clock-enable table of the architecture document
+   * - enabled cycles per unit, every program per set
+     - ``top_decaps`` cases ``enables_<set>`` (IMPORT and DECAPS) and
+       ``top_enables`` cases ``<program>_<set>``, ``o_unit_en`` of ``dhk_seq``
+       with the memory and entropy waits measured per job
+     - equal to the clock-enable table of the architecture notes
    * - flop toggles outside ``dhk_host`` over 10,000 idle cycles
      - ``top_decaps`` cases ``idle_inputs_held`` and ``idle_flops``
      - zero
