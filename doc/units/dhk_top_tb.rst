@@ -276,7 +276,8 @@ doorbell to the interrupt, together with the wait cycles that a "+ W" figure lea
 out. These are found on the command and done ports of ``dhk_seq``. A command that runs
 until its done (LOAD, WRITE and STORE_K of ``dhk_dma``, RESEED and SECRET of
 ``dhk_rng``, IMPORT, LOAD_EK, FILL_Z and KEY_OUT of ``dhk_keyslot``) counts its issue
-cycle in the table and every later cycle up to and including its done as W. The draw
+cycle in the table and every later cycle up to and including its done as W, which is
+how ``make seq-enables`` counts a command whose done it cannot place. The draw
 window of IMPORT runs to the end of the program, so every ``dhk_rng`` cycle that it
 holds is W as well, unless an RNG_CLEAR holds it too. The opcodes are taken from the
 top bits of ``dma_cmd_t`` and ``ks_cmd_t`` and the low bits of ``rng_cmd_t``.
