@@ -59,10 +59,6 @@ Targets and measurements
 Design weaknesses
 -----------------
 
-* In ``dhk_mkeccak`` the gadget operands are forced to zero outside feed
-  cycles while the random bits are held, so after the last feed of a round a
-  first-stage register of the HPC2 gadget steps from b_j xor r to r. Under a
-  transition model this shows one share of b in another domain's register.
 * The Boolean-to-arithmetic conversion of ``dhk_cbd`` and the gadget
   ``dhk_mul_arith`` are our own construction. Their second-order argument was
   made by hand over pairs of glitch-extended probes and has not been checked

@@ -141,17 +141,21 @@ Masking
 - Seed lanes are XORed into their own share. Public bytes (h, c, k, the nonce and the
   padding) are XORed into share 0 only.
 - Negation of a[x+1] inverts share 0 only.
-- Gadget operands are ANDed with a registered feed flag per share, so they are zero
-  outside steps 1 to 8. dhk_rng holds i_rand between draws, and this keeps a held set of
-  fresh bits from meeting a second set of operands.
+- Gadget operands and the fresh bits at the gadget inputs are ANDed with a registered feed
+  flag, so both are zero outside steps 1 to 8. dhk_rng holds i_rand between draws, and a
+  held draw must not reach a gadget. Otherwise the blinded register of the HPC2 gadget,
+  which holds b_j xor r in domain i, would step to r after the last feed of a round, and
+  the transition would show share j of b in domain i. With the fresh bits gated it steps to
+  zero. This is the transition rule of the architecture notes applied inside the gadget.
 - The rho unmask point is one dhk_unmask_bool #(256) on o_key_low. Its enable is high
   for one cycle, in cycle L - 2 of MK_G with unmask_rho set, and an assertion allows it
   only when keygen is also set.
 
-Note that the forced-zero operands give the gadget's blinded register the sequence
-b_j xor r, then r, after the last feed of a round. Under a transition-leakage model this
-exposes one share of b in a register of another domain. HPC2 is claimed robust to
-glitches only, and this is not covered by the unit's own tests.
+Two assertions per gadget check the rule in every simulation. In a cycle after which
+i_rand is not reloaded, a gadget whose b operand is nonzero must see zero fresh bits in
+the next cycle (a_held_draw_after_operand), and a held draw that reaches a gadget must meet
+a zero b operand (a_held_draw_with_operand). With the gating removed, the mkeccak test
+stops at a_held_draw_after_operand in step 9 of the first round.
 
 Reset
 -----

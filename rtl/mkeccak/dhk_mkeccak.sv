@@ -292,9 +292,14 @@ module dhk_mkeccak
   end
 
   // CHI GADGETS
-  // Inputs are forced to zero outside the eight feed cycles of a round, because i_rand is
-  // held between draws and must never meet a second set of operands.
+  // Operands and fresh bits are both forced to zero outside the eight feed cycles of a round.
+  // i_rand is held between draws, and a held draw meeting zero operands would step the blinded
+  // register of each gadget from b_j ^ r to r, which shows share j in domain i.
   bit_sh_t chi_and[SLICES_PER_CYCLE][25];
+  logic [RAND_W_MKECCAK-1:0] gadget_rand;
+  bit_sh_t [GADGETS-1:0] gadget_b;
+
+  assign gadget_rand = i_rand & {RAND_W_MKECCAK{feed_r}};
 
   if (3 * GADGETS != RAND_W_MKECCAK) begin : g_rand_width_check
     $error("dhk_mkeccak: i_rand must carry three bits for each gadget");
@@ -320,11 +325,13 @@ module dhk_mkeccak
           assign operand_b[s] = state_r[s][AFTER][z] & feed_r;
         end
 
+        assign gadget_b[INDEX] = operand_b;
+
         dhk_hpc2_and u_and (
             .i_clk (i_clk),
             .i_a   (operand_a),
             .i_b   (operand_b),
-            .i_rand(i_rand[3*INDEX+:3]),
+            .i_rand(gadget_rand[3*INDEX+:3]),
             .o_c   (chi_and[z][LANE])
         );
       end
@@ -480,6 +487,17 @@ module dhk_mkeccak
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abs_valid_r |-> phase_r == PH_ABSORB);
   a_rho_only_in_g :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rho_en |-> cmd_r.keygen);
+
+  // A held draw may reach a gadget only while its b operand is zero in both cycles, or the
+  // blinded register steps between b_j ^ r and a second value under the same r.
+  for (genvar g = 0; g < GADGETS; g++) begin : g_gadget_check
+    a_held_draw_after_operand :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !rand_req_r && (gadget_b[g] != '0) |=> gadget_rand[3*g+:3] == '0);
+    a_held_draw_with_operand :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !rand_req_r |=> (gadget_rand[3*g+:3] == '0) || (gadget_b[g] == '0));
+  end
 `endif
 
 endmodule
