@@ -24,6 +24,11 @@ paths (``../../rtl/...``) resolve, with each work directory under
 ``$(BUILD)/formal``. A task passes only when sby reports PASS, and a task listed in
 ``dv/known_issues.txt`` is reported without failing the run.
 
+The arithmetic lemmas of the lane are SMT-LIB files (``dv/formal/lane_*.smt2``) over
+integers. ``dv/run_formal.sh`` runs each through ``yices-smt2 --incremental`` and counts
+it proved only when every ``check-sat`` of the file is answered ``unsat``. A ``sat``, an
+error or a missing answer fails it.
+
 The Verilator twins build and run like any unit test, for example::
 
     make build/unit/host_sva/sim
@@ -128,12 +133,32 @@ the stated number of cycles after reset.
      - prove
      - 4
      - pass
-   * - dhk_lane_core, dhk_lane_compare
-     - lane.sby ``compare``, ``d1``, ``d4``, ``d5``, ``d10``, ``d11``, ``decode``
-     - lane result against Compress_d, masked compare (smtbmc bitwuzla)
+   * - dhk_lane_compare
+     - lane.sby ``compare`` (bitwuzla)
+     - recombined result equals (y_0 + y_1 + y_2) mod 2^14 < W, 29 cycles after its
+       operands, for every operand, threshold and fresh bit
      - bmc
-     - 31 (``compare``), 36
-     - not run for this table
+     - 31
+     - pass, 105 to 282 s
+   * - dhk_lane_core
+     - lane.sby ``stages`` (bitwuzla)
+     - switched shares, bounds, anchor, threshold and compare operands of one
+       transaction against their formulas, every c and every legal d
+     - bmc
+     - 6
+     - pass, 42 to 114 s
+   * - dhk_decode
+     - lane.sby ``decode`` (bitwuzla)
+     - the same stages inside the decoder, with c and d tied to one
+     - bmc
+     - 6
+     - pass, 25 to 60 s
+   * - lane arithmetic
+     - ``lane_error.smt2``, ``lane_window.smt2``, ``lane_interval.smt2`` (yices, integers)
+     - switching error, anchored window, interval of each code for d = 1, 4, 5, 10, 11
+     - unsat
+     - none
+     - pass, under 1 s
    * - dhk_seq
      - seq_miter.sby
      - two sequencers on one job and event stream produce the same outputs
@@ -141,7 +166,79 @@ the stated number of cycles after reset.
      - 24
      - pass, 297 s
 
-The make target of every row is ``make formal``. Each ``.sby`` runs all its tasks.
+The make target of every row is ``make formal``. Each ``.sby`` runs all its tasks. The
+lane times are wall-clock on a shared eight-core machine, the longer figure with other
+jobs running.
+
+Comparison lane
+---------------
+
+The end-to-end property (the recombined lane result equals Compress_d(x) = c) is proved
+as four parts that compose. Each part is small, because each SystemVerilog proof pins one
+transaction to the first cycle of the run and checks it at a fixed later cycle, so the
+solver sees one combinational cone. Inputs in every other cycle are left free, so a stage
+that took a value from the wrong cycle fails. The notation follows the lane section of
+the architecture notes: F(v) = floor(v 2^14 / q), c = 0 taken as 2^d, and
+lo = floor((2c - 1) q / 2^(d+1)) + 1 and hi = floor((2c + 1) q / 2^(d+1)).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 60
+
+   * - part
+     - proof
+     - statement
+   * - a
+     - ``stages``, ``decode``
+     - For a transaction in cycle T with every share below q, ``switched_r`` in cycle
+       T + 4 holds y_i = F(x_i) for each share (checked as q y_i <= 2^14 x_i < q y_i + q),
+       and ``operand_r`` in T + 5 holds y_0 - A, y_1 and y_2 mod 2^14, with A the
+       ``anchor_r`` of T + 4.
+   * - b
+     - ``stages``, ``decode``
+     - For c below 2^d, ``bound_lo_r`` and ``bound_hi_r`` in T + 2 are lo and hi,
+       ``anchor_r`` in T + 4 is (F(lo) - 2) mod 2^14, and ``thresh_r`` in T + 5 is
+       F(hi) - F(lo) + 3 exactly. For c of 2^d or more, ``thresh_r`` is zero.
+   * - c
+     - ``compare``
+     - The recombined output of dhk_lane_compare 29 cycles after its inputs is
+       (sum of the three operands) mod 2^14 < W.
+   * - d
+     - ``lane_error``
+     - For shares below q with x_0 + x_1 + x_2 = x + t q and x below q,
+       F(x) + t 2^14 - (y_0 + y_1 + y_2) is 0, 1 or 2.
+   * - d
+     - ``lane_window``
+     - For 1 <= lo <= hi < lo + q with hi < 2q, any x below q and any e in {0, 1, 2},
+       (F(x) - e - F(lo) + 2) mod 2^14 < F(hi) - F(lo) + 3 exactly when x or x + q lies in
+       [lo, hi].
+   * - d
+     - ``lane_interval``
+     - For d = 1, 4, 5, 10 and 11 and every c below 2^d, lo and hi meet the bounds of
+       ``lane_window``, and Compress_d(x) = c exactly when x or x + q lies in [lo, hi].
+
+The parts join as follows. dhk_lane_core feeds ``operand_r`` and ``thresh_r`` straight
+into dhk_lane_compare, so by (a), (b) and (c) the lane result in cycle T + 34 is
+(y_0 + y_1 + y_2 - A) mod 2^14 < W. By ``lane_error`` the sum is F(x) - e mod 2^14 for
+some e in {0, 1, 2}, so the result is the left side of ``lane_window``, which by
+``lane_interval`` equals Compress_d(x) = c. A code of 2^d or more gets W = 0 from (b) and
+is never accepted, and Compress_d(x) is always below 2^d. dhk_decode drives o_bit and
+o_bit_valid from the core outputs unchanged, and its ``decode`` task proves (a) and (b)
+on its own core with c and d tied to one.
+
+The lemmas are stated over integers because bit-vector solvers do not close them. A
+bit-vector form of the switching error alone ran out of its limit with both yices and
+bitwuzla, at 300 s with the floors written as divisions and at 150 s with quotient and
+remainder constraints. Over integers yices answers every lemma in well under a second. Before the
+lemmas were committed, each was checked to answer ``sat`` with a tightened bound, and four
+faults in a copy of dhk_lane_core (anchor offset, threshold offset, a share one cycle
+early, the upper bound off by one code) each failed the ``stages`` task.
+
+The end-to-end property is kept as a long run outside ``make formal`` in
+``dv/formal/long/lane_full.sby`` (define ``LANE_FULL``, tasks ``d1``, ``d4``, ``d5``,
+``d10``, ``d11`` and ``decode``). It did not finish within its 900 s limit and is not
+needed for the claim, which the four parts carry. It runs with
+``dv/run_formal.sh build dv/formal/long/lane_full.sby``.
 
 Environment assumptions
 -----------------------

@@ -30,12 +30,9 @@ Failing tests and proofs
 * ``formal/host_abort`` task ``wrap``: the abc pdr proof that every descriptor
   taken before an abort completes as ABORTED does not finish within its 240 s
   limit. The bounded task ``run`` passes.
-* ``formal/lane`` tasks ``d1``, ``d4``, ``d5``, ``d10``, ``d11`` and
-  ``decode``: the end-to-end lane property does not finish within its 900 s
-  limit, because the solver stalls on the switching and anchor products. The
-  ``compare`` task (masked carry-save stage, adder and comparator over every
-  operand and random bit) passes, and the unit tests check every x at every
-  width against the model.
+* The end-to-end lane property (``dv/formal/long/lane_full.sby``) does not finish
+  within its 900 s limit and is kept outside ``make formal``. The claim rests on the
+  composed lane proofs in ``make formal`` (doc/formal.rst, comparison lane).
 
 Targets and measurements
 ------------------------

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Runs every task of the given SymbiYosys files in parallel and prints the outcome of each.
-# Paths inside a .sby file are relative to its own folder.
-# Usage: dv/run_formal.sh BUILD_DIR FILE.sby...
+# Runs every task of the given SymbiYosys files, and the given SMT-LIB lemmas, in parallel and
+# prints the outcome of each. Paths inside a .sby file are relative to its own folder.
+# A lemma is proved when yices answers unsat to every one of its check-sat commands.
+# Usage: dv/run_formal.sh BUILD_DIR FILE.sby|FILE.smt2...
 set -u
 build=$(mkdir -p "$1/formal" && cd "$1/formal" && pwd)
 shift
@@ -12,6 +13,12 @@ run_task() {
   local file=$1 task=$2 name
   name=$(basename "$file" .sby)
   cd "$(dirname "$file")" || return
+  if [ "$task" = smt ]; then
+    name=$(basename "$file" .smt2)
+    timeout 300 yices-smt2 --incremental "$file" > "$build/$name.log" 2>&1
+    echo $? > "$build/$name.status"
+    return
+  fi
   if [ "$task" = - ]; then
     sby -f -d "$build/$name" "$file" > "$build/$name.log" 2>&1
   else
@@ -25,6 +32,10 @@ export build
 
 jobs=()
 for file in "$@"; do
+  if [ "${file%.smt2}" != "$file" ]; then
+    jobs+=("$(cd "$(dirname "$file")" && pwd)/$(basename "$file") smt")
+    continue
+  fi
   tasks=$(sby --dumptasks "$file")
   for task in ${tasks:--}; do
     jobs+=("$(cd "$(dirname "$file")" && pwd)/$(basename "$file") $task")
@@ -41,8 +52,26 @@ for job in "${jobs[@]}"; do
   [ "$2" = - ] || name=${name}_$2
   label=formal/$(basename "$1" .sby)${2/#/:}
   [ "$2" = - ] && label=formal/$(basename "$1" .sby)
+  if [ "$2" = smt ]; then
+    name=$(basename "$1" .smt2)
+    label=formal/$name
+  fi
   status=$(cat "$build/$name.status" 2> /dev/null || echo missing)
-  if [ "$status" = 0 ] && grep -q "DONE (PASS" "$build/$name.log"; then
+  if [ "$2" = smt ]; then
+    checks=$(grep -c '^(check-sat)' "$1")
+    answers=$(grep -c . "$build/$name.log" 2> /dev/null)
+    unsat=$(grep -cx unsat "$build/$name.log" 2> /dev/null)
+    verdict=fail
+    if [ "$status" = 0 ] && [ "${checks:-0}" -gt 0 ] && [ "${answers:-0}" = "$checks" ] &&
+      [ "${unsat:-0}" = "$checks" ]; then
+      verdict=pass
+    fi
+  elif [ "$status" = 0 ] && grep -q "DONE (PASS" "$build/$name.log"; then
+    verdict=pass
+  else
+    verdict=fail
+  fi
+  if [ $verdict = pass ]; then
     echo "PROVED $label"
     proved=$((proved + 1))
   elif awk -v t="$label" '$1 == t { found = 1 } END { exit !found }' "$known"; then

@@ -85,6 +85,7 @@ runs both sides of both interval edges and random w, with and without gaps, and 
 latencies above, that no share of m' equals m', a START after an abandoned partial stream,
 and CLEAR.
 
-The formal task decode in dv/formal/lane.sby proves the same property on dhk_decode_check
-to a depth of 36 steps. It does not finish within a few minutes at present, like the
-per-width lane tasks (see dhk_pams.rst).
+The formal task ``decode`` in dv/formal/lane.sby proves the switched shares, anchor and
+threshold of the decoder's own lane core against their formulas at c = 1 and d = 1. With
+the compare stage proof and the lane lemmas this gives Compress_1(w) = 1 for the recombined
+bit, as doc/formal.rst sets out.

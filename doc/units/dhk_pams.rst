@@ -222,23 +222,9 @@ code at a time at ML-KEM-1024 (both ends of every polynomial, both flag parities
 random positions) and checks that K-bar comes out. It also checks the latency of 47, that
 no output share equals K, and CLEAR.
 
-dv/formal/lane.sby holds three kinds of bounded task:
-
-* compare proves on dhk_lane_compare, over every operand, threshold and fresh bit, that the
-  recombined result equals (y_0 + y_1 + y_2) mod 2^14 < W. Its depth of 31 steps covers
-  the 29-cycle latency from empty registers.
-* d4, d5, d10, d11 and d1 prove on dhk_lane_check, over all shares below q and every c, that
-  the recombined lane result equals Compress_d(x) = c.
-* decode proves the same on dhk_decode_check for Compress_1(w) = 1.
-
-The lane and decode tasks run to 36 steps, which covers reset and one pass through the
-lane. The lane is a pure pipeline, so the result of a coefficient depends only on the last
-34 cycles and the bound covers every input sequence. The property is checked with an
-immediate assertion in the same step as the output.
-
-The compare task passes in about two minutes of CPU time. The lane and decode tasks do not
-finish: the solver stalls on the switching and anchor arithmetic (three constant products
-whose floors have to be summed), and a run of that arithmetic alone, without the gadgets,
-did not finish in 20 minutes either. Until these tasks pass, the end-to-end rule rests on
-the exhaustive check of the anchor rule described above and on the unit tests. Each task
-has a timeout of 900 seconds, so a stalled task is reported as failed.
+The formal proof of the lane is split into parts that compose: the masked compare stage
+(``lane.sby`` task ``compare``), the switched shares, bounds, anchor and threshold of one
+transaction (task ``stages``), and three integer lemmas for the switching error, the
+anchored window and the interval of every code at d = 1, 4, 5, 10 and 11. The parts, the
+composition and the run times are in doc/formal.rst. The single end-to-end property does
+not finish within 900 s and is kept as a long run outside ``make formal``.

@@ -52,6 +52,7 @@ module dhk_decode_check
 
   // FORMAL PROPERTY
 `ifdef FORMAL
+`ifdef LANE_FULL
   logic init_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -72,6 +73,21 @@ module dhk_decode_check
       a_formal_bit : assert ((^o_bit) == expect_r[DECODE_BIT_LATENCY-1]);
     end
   end
+`else
+  dhk_lane_stage_check u_stage_check (
+      .i_clk     (i_clk),
+      .i_valid   (i_coef_valid),
+      .i_x       (i_coef),
+      .i_c       (code_t'(1)),
+      .i_d       (width_t'(1)),
+      .i_bound_lo(u_decode.u_lane.bound_lo_r),
+      .i_bound_hi(u_decode.u_lane.bound_hi_r),
+      .i_switched(u_decode.u_lane.switched_r),
+      .i_anchor  (u_decode.u_lane.anchor_r),
+      .i_operand (u_decode.u_lane.operand_r),
+      .i_thresh  (u_decode.u_lane.thresh_r)
+  );
+`endif
 `endif
 
   // ASSERTIONS

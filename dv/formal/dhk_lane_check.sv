@@ -60,6 +60,7 @@ module dhk_lane_check
 
   // FORMAL PROPERTY
 `ifdef FORMAL
+`ifdef LANE_FULL
   logic init_r = 1'b1;
 
   always_ff @(posedge i_clk) begin
@@ -69,9 +70,6 @@ module dhk_lane_check
   always_comb begin
     if (init_r) assume (!i_rst_n);
     assume (i_d == width_t'(`LANE_D));
-`ifdef LANE_C
-    assume (i_c == code_t'(`LANE_C));
-`endif
     if (i_valid) begin
       assume (i_x[0] < coef_t'(Q));
       assume (i_x[1] < coef_t'(Q));
@@ -85,6 +83,21 @@ module dhk_lane_check
       a_formal_match : assert ((^o_match) == expect_r[LANE_LATENCY-1]);
     end
   end
+`else
+  dhk_lane_stage_check u_stage_check (
+      .i_clk     (i_clk),
+      .i_valid   (i_valid),
+      .i_x       (i_x),
+      .i_c       (i_c),
+      .i_d       (i_d),
+      .i_bound_lo(u_core.bound_lo_r),
+      .i_bound_hi(u_core.bound_hi_r),
+      .i_switched(u_core.switched_r),
+      .i_anchor  (u_core.anchor_r),
+      .i_operand (u_core.operand_r),
+      .i_thresh  (u_core.thresh_r)
+  );
+`endif
 `endif
 
   // ASSERTIONS

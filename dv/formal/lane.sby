@@ -1,17 +1,13 @@
 [tasks]
 compare
-d4
-d5
-d10
-d11
-d1
+stages
 decode
 
 [options]
 mode bmc
 compare: depth 31
-~compare: depth 36
-timeout 900
+~compare: depth 6
+timeout 600
 
 [engines]
 smtbmc bitwuzla
@@ -19,17 +15,9 @@ smtbmc bitwuzla
 [script]
 compare: read_slang -D FORMAL -D SYNTHESIS dhk_pkg.sv dhk_lane_pkg.sv dhk_hpc2_and.sv dhk_lane_delay.sv dhk_lane_compare.sv dhk_lane_compare_check.sv --top dhk_lane_compare_check
 compare: prep -top dhk_lane_compare_check
-d4: read_slang -D FORMAL -D SYNTHESIS -D LANE_D=4 dhk_pkg.sv dhk_lane_pkg.sv dhk_hpc2_and.sv dhk_lane_delay.sv dhk_lane_compare.sv dhk_lane_core.sv dhk_lane_check.sv --top dhk_lane_check
-d4: prep -top dhk_lane_check
-d5: read_slang -D FORMAL -D SYNTHESIS -D LANE_D=5 dhk_pkg.sv dhk_lane_pkg.sv dhk_hpc2_and.sv dhk_lane_delay.sv dhk_lane_compare.sv dhk_lane_core.sv dhk_lane_check.sv --top dhk_lane_check
-d5: prep -top dhk_lane_check
-d10: read_slang -D FORMAL -D SYNTHESIS -D LANE_D=10 dhk_pkg.sv dhk_lane_pkg.sv dhk_hpc2_and.sv dhk_lane_delay.sv dhk_lane_compare.sv dhk_lane_core.sv dhk_lane_check.sv --top dhk_lane_check
-d10: prep -top dhk_lane_check
-d11: read_slang -D FORMAL -D SYNTHESIS -D LANE_D=11 dhk_pkg.sv dhk_lane_pkg.sv dhk_hpc2_and.sv dhk_lane_delay.sv dhk_lane_compare.sv dhk_lane_core.sv dhk_lane_check.sv --top dhk_lane_check
-d11: prep -top dhk_lane_check
-d1: read_slang -D FORMAL -D SYNTHESIS -D LANE_D=1 dhk_pkg.sv dhk_lane_pkg.sv dhk_hpc2_and.sv dhk_lane_delay.sv dhk_lane_compare.sv dhk_lane_core.sv dhk_lane_check.sv --top dhk_lane_check
-d1: prep -top dhk_lane_check
-decode: read_slang -D FORMAL -D SYNTHESIS dhk_pkg.sv dhk_lane_pkg.sv dhk_decode_pkg.sv dhk_hpc2_and.sv dhk_lane_delay.sv dhk_lane_compare.sv dhk_lane_core.sv dhk_decode.sv dhk_decode_check.sv --top dhk_decode_check
+stages: read_slang -D FORMAL -D SYNTHESIS dhk_pkg.sv dhk_lane_pkg.sv dhk_hpc2_and.sv dhk_lane_delay.sv dhk_lane_compare.sv dhk_lane_core.sv dhk_lane_stage_check.sv dhk_lane_check.sv --top dhk_lane_check
+stages: prep -top dhk_lane_check
+decode: read_slang -D FORMAL -D SYNTHESIS dhk_pkg.sv dhk_lane_pkg.sv dhk_decode_pkg.sv dhk_hpc2_and.sv dhk_lane_delay.sv dhk_lane_compare.sv dhk_lane_core.sv dhk_decode.sv dhk_lane_stage_check.sv dhk_decode_check.sv --top dhk_decode_check
 decode: prep -top dhk_decode_check
 
 [files]
@@ -40,6 +28,7 @@ decode: prep -top dhk_decode_check
 ../../rtl/pams/dhk_lane_compare.sv
 ../../dv/formal/dhk_lane_compare_check.sv
 ../../rtl/pams/dhk_lane_core.sv
+../../dv/formal/dhk_lane_stage_check.sv
 ../../dv/formal/dhk_lane_check.sv
 ../../rtl/decode/dhk_decode_pkg.sv
 ../../rtl/decode/dhk_decode.sv
