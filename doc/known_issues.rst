@@ -57,9 +57,10 @@ Design weaknesses
 -----------------
 
 * The Boolean-to-arithmetic conversion of ``dhk_cbd`` and the gadget
-  ``dhk_mul_arith`` are our own construction. Their second-order argument was
-  made by hand over pairs of glitch-extended probes and has not been checked
-  with a leakage tool or against a published proof.
+  ``dhk_mul_arith`` are our own construction. Their second-order argument
+  (architecture notes, probing arguments) was made by hand over pairs of
+  glitch-extended probes and has not been checked with a leakage tool or
+  against a published proof. It does not cover transitions.
 * The message conversion takes 18 residues a bit although it uses six, and the
   key selection of ``dhk_pams`` draws 936 bits against 768 in the original
   budget. The decapsulation total stays under 3,000,000.
