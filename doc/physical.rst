@@ -91,7 +91,10 @@ coef_sh_t, lane_sh_t, word32_sh_t, word64_sh_t or key_sh_t carries share i in sl
 each element, and a port named <name>_share<i> carries share i. A gadget output carries
 share i in slice i. The unmask points are the dhk_share_gate instances inside
 dhk_unmask_arith and dhk_unmask_bool, found from the elaborated RTL. Random inputs are
-the ports i_rand and i_res.
+the ports i_rand and i_res. In a block that contains dhk_rng (dhk_top) they are the
+outputs of its consumer registers instead, that is the nets on o_rand_*, o_res and
+o_res_cbd of u_rng, read from the instance in the top source. Each of those bits must be
+driven by a register inside u_rng, or the check fails.
 
 * Check A. The forward cone of every random input bit passes only through combinational
   cells and ends on exactly one input pin of one gadget. A register, RAM, share gate or
@@ -101,11 +104,17 @@ the ports i_rand and i_res.
 * Check C. The forward cones of the three shares (input ports and gadget outputs) are
   disjoint outside the gadgets and unmask points, so no ordinary cell, register or RAM
   has two shares in its fan-in, even where the result reaches no shared output.
+* Check D. The netlist holds as many instances of each gadget type and of
+  dhk_share_gate as the elaborated RTL.
+
+A consumer register of dhk_rng holds its value through its own enable mux, so the cone of
+its bit returns to that register. Check A allows this one register and no other. The
+random bits are traced on a copy of the netlist cut down to their joint cone and the
+gadgets, because a cone expansion walks the whole module and dhk_top has over a thousand
+random bits.
 
 The check fails when a kept module is neither a known gadget nor a share gate, when a
-shared type has no known width, or when the top has no shared port. At dhk_top the
-random bits come from registers in dhk_rng rather than from ports, so check A is run on
-each unit.
+shared type has no known width, or when the top has no shared port or no random bit.
 
 What the check proves is structural. No path of any length, through any number of
 registers and RAMs, joins two shares outside a gadget or an unmask point, and every

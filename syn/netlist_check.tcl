@@ -48,18 +48,20 @@ proc wires {list} {
   if {[llength $list] == 0} {
     return {w:* %n w:* %i}
   }
-  return [lmap wire $list { string cat "w:" $wire }]
+  return [lmap wire $list { string cat "w:" [pattern $wire] }]
 }
 
-# Bit wires of a top-level port after splitnets, for a direction of i or o.
+# Bit wires of a top-level port after splitnets, for a direction of i or o, or of any wire
+# of the top for a direction of w. A netlist from the layout flow declares internal nets
+# bit by bit as name[bit], which splitnets leaves alone.
 proc port_bits {port direction} {
   set bits {}
-  foreach wire [names "${direction}:${port}_*"] {
-    if {[regexp "^${port}_(\\d+)\$" $wire -> bit]} {
-      lappend bits $bit
+  foreach wire [names "${direction}:${port}_*" "${direction}:${port}?*?" %u] {
+    if {[regexp "^${port}_(\\d+)\$" $wire -> bit] || [regexp "^${port}\\\[(\\d+)\\\]\$" $wire -> bit]} {
+      dict set bits $bit $wire
     }
   }
-  return [lmap bit [lsort -integer $bits] { string cat ${port}_ $bit }]
+  return [lmap bit [lsort -integer [dict keys $bits]] { dict get $bits $bit }]
 }
 
 # Module names carry brackets from generate blocks, which select reads as a pattern.
@@ -95,6 +97,15 @@ foreach module [names -list-mod dhk_unmask_*] {
 }
 log "unmask points: $unmask_paths"
 
+# GADGETS IN THE RTL
+# Every instance keeps its own module after --keep-hierarchy, so instances are counted as
+# cells of the gadget types anywhere in the hierarchy.
+set counted_types [concat [dict keys $gadgets] $gate]
+set rtl_gadgets [dict create]
+foreach type $counted_types {
+  dict set rtl_gadgets $type [count "t:${type}*"]
+}
+
 # NETLIST
 # The netlist of the layout flow when there is one, else a Yosys synthesis without ABC in
 # which the gadgets keep their hierarchy.
@@ -112,6 +123,12 @@ log "netlist: $origin"
 
 # Every port and net bit becomes its own wire, named with a _<bit> suffix.
 splitnets -ports -format _
+
+# GADGETS IN THE NETLIST
+set netlist_gadgets [dict create]
+foreach type $counted_types {
+  dict set netlist_gadgets $type [count "t:${type}*"]
+}
 
 # KEPT MODULES
 # Every module other than the top must be a gadget or a share gate known to the check.
@@ -240,44 +257,101 @@ set gadget_count [count @gadget_cells]
 set gate_count [llength $unmask_gates]
 log "$shared_ports shared ports, $gadget_count gadgets, $gate_count share gates at unmask points"
 
+# RANDOM SOURCES
+# A unit takes fresh bits and residues at its ports. A block that contains dhk_rng takes them
+# from its consumer registers, so the sources are the nets on the rand and residue outputs
+# of that instance, and each of those bits must be driven by a register inside it.
+set random_sources {}
+foreach port $random_ports {
+  lappend random_sources {*}[port_bits $port i]
+}
+set rng_nets {}
+set text [join $declarations "\n"]
+set start [string first "dhk_rng u_rng (" $text]
+if {$start >= 0} {
+  set body [string range $text $start [string first ");" $text $start]]
+  foreach {match net} [regexp -all -inline {\.o_(?:rand_[a-z]+|res|res_cbd)\s*\(\s*(\w+)\s*\)} $body] {
+    lappend rng_nets $net
+  }
+  if {[llength $rng_nets] == 0} {
+    fail "no rand or residue output of u_rng found in $top_file"
+  }
+  set register_bits {}
+  foreach net $rng_nets {
+    set bits [port_bits $net w]
+    if {[llength $bits] == 0} {
+      fail "net $net of u_rng has no bits in the netlist"
+    }
+    log "random source $net: [llength $bits] bits"
+    lappend register_bits {*}$bits
+  }
+  select -set rng_out {*}[wires $register_bits] {*}[lrepeat [expr {[llength $register_bits] - 1}] %u]
+  set drivers [names @rng_out %ci1 @rng_out %d]
+  set other [names @rng_out %ci1 @rng_out %d @sequential %d]
+  set outside [lsearch -all -inline -not $drivers *u_rng.*]
+  if {[llength $drivers] != [llength $register_bits] || [llength $other] > 0 ||
+      [llength $outside] > 0} {
+    fail "[llength $register_bits] random bits of u_rng have [llength $drivers] drivers,\
+      [llength $other] of them not registers and [llength $outside] outside u_rng:\
+      [lrange [concat $other $outside] 0 3]"
+  }
+  lappend random_sources {*}$register_bits
+}
+if {[llength $random_sources] == 0} {
+  fail "$top has no random port and no u_rng consumer register"
+}
+
 # CHECK A: RANDOM BITS
 # The forward cone of a random bit may pass only through combinational cells and must end
 # on exactly one input pin of one gadget. A register, RAM, share gate or output port in the
 # cone is an error.
 set errors_a 0
 set random_bits 0
-foreach port $random_ports {
-  foreach bit [port_bits $port i] {
-    incr random_bits
-    select -set cone w:$bit %co*$stop
-    set sinks [names @cone @stop_cells %i]
-    set bad [names @cone @sequential %i]
-    if {[count @cone o:* %i] > 0} {
-      lappend bad "an output port"
-    }
-    if {[llength $sinks] != 1 || [count @cone @gadget_cells %i] != 1} {
-      log -stderr "random bit $bit reaches [llength $sinks] gadgets or unmask points: [lrange $sinks 0 3]"
-      incr errors_a
-      continue
-    }
-    if {[llength $bad] > 0} {
-      log -stderr "random bit $bit also drives [lrange $bad 0 3]"
-      incr errors_a
-      continue
-    }
-    set cone_wires [names @cone w:* %i]
-    set pins 0
-    foreach line [split [tee -q -s result.string dump c:[pattern [lindex $sinks 0]]] "\n"] {
-      if {[regexp {^\s*connect\s+\\?(\S+)\s+\\?(\S+)\s*$} $line -> pin net] && $net in $cone_wires} {
-        incr pins
-      }
-    }
-    if {$pins != 1} {
-      log -stderr "random bit $bit drives $pins pins of [lindex $sinks 0]"
-      incr errors_a
+
+# Every cone expansion walks the whole module, which takes hours at dhk_top with one cone a
+# bit. The bits are therefore traced on a copy that keeps only their joint cone and the stop
+# cells, and the full netlist is restored for checks B and C.
+select -set random_all {*}[wires $random_sources] \
+  {*}[lrepeat [expr {[llength $random_sources] - 1}] %u]
+select -set random_cone @random_all %co*$stop
+design -push-copy
+yosys cd $top
+delete @random_cone @stop_cells %u %n c:* %i
+foreach bit $random_sources {
+  incr random_bits
+  select -set cone w:[pattern $bit] %co*$stop
+  set sinks [names @cone @stop_cells %i]
+
+  # A consumer register in dhk_rng holds its bit through its own enable mux, so the cone
+  # returns to the register that drives the bit. Any other register in it is an error.
+  set bad [names @cone @sequential %i w:[pattern $bit] %ci1 %d]
+  if {[count @cone o:* %i] > 0} {
+    lappend bad "an output port"
+  }
+  if {[llength $sinks] != 1 || [count @cone @gadget_cells %i] != 1} {
+    log -stderr "random bit $bit reaches [llength $sinks] gadgets or unmask points: [lrange $sinks 0 3]"
+    incr errors_a
+    continue
+  }
+  if {[llength $bad] > 0} {
+    log -stderr "random bit $bit also drives [lrange $bad 0 3]"
+    incr errors_a
+    continue
+  }
+  set cone_wires [names @cone w:* %i]
+  set pins 0
+  foreach line [split [tee -q -s result.string dump c:[pattern [lindex $sinks 0]]] "\n"] {
+    if {[regexp {^\s*connect\s+\\?(\S+)\s+\\?(\S+)\s*$} $line -> pin net] && $net in $cone_wires} {
+      incr pins
     }
   }
+  if {$pins != 1} {
+    log -stderr "random bit $bit drives $pins pins of [lindex $sinks 0]"
+    incr errors_a
+  }
 }
+design -pop
+yosys cd $top
 log "check a: $random_bits random bits, $errors_a errors"
 
 # CHECK B: OUTPUT SHARE CONES
@@ -320,7 +394,21 @@ foreach {first second} {0 1 0 2 1 2} {
 }
 log "check c: $errors_c errors"
 
-set errors [expr {$errors_a + $errors_b + $errors_c}]
+# CHECK D: GADGET COUNT
+# The netlist must hold as many instances of each gadget and of the share gate as the RTL.
+set errors_d 0
+foreach type $counted_types {
+  set in_rtl [dict get $rtl_gadgets $type]
+  set in_netlist [dict get $netlist_gadgets $type]
+  log "check d: $type, $in_rtl in the RTL, $in_netlist in the netlist"
+  if {$in_rtl != $in_netlist} {
+    log -stderr "$type: $in_rtl instances in the RTL but $in_netlist in the netlist"
+    incr errors_d
+  }
+}
+log "check d: $errors_d errors"
+
+set errors [expr {$errors_a + $errors_b + $errors_c + $errors_d}]
 if {$errors > 0} {
   fail "$top has $errors violations"
 }
