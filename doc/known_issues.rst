@@ -48,8 +48,8 @@ Targets and measurements
   ``dhk_host`` only, not for the whole design.
 * The netlist query (``make netlist-check``) has been run per unit on
   ``dhk_poly``, ``dhk_keyslot``, ``dhk_cbd``, ``dhk_mkeccak``, ``dhk_pams``
-  and ``dhk_decode``, not on ``dhk_top``, where the random bits come from
-  registers inside ``dhk_rng`` rather than from ports.
+  and ``dhk_decode``. On ``dhk_top`` checks A and B passed and checks C and D
+  did not finish within the run, so the whole-engine query has not passed.
 * Of the 30 mutant rows, 19 are control lines and 11 datapath lines, because
   each unit's draw rounds its control share up.
 

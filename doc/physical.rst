@@ -174,7 +174,14 @@ dhk_poly          make synth        0             0        3               pass
 dhk_keyslot       make synth        100           2        3               pass
 dhk_cbd           Yosys, no ABC     228           10       0               pass
 dhk_mkeccak       Yosys, no ABC     600           200      3               pass
+dhk_decode        Yosys, no ABC     114           38       0               pass
+dhk_top           make synth        1,159         289      9               A, B pass
 ================  ================  ============  =======  ==============  ========
+
+The dhk_top netlist came from a synthesis of the whole engine made before the chi fresh
+bits of dhk_mkeccak were gated, which adds one AND cell a random bit and no gadget. Checks
+A and B passed on it (1,159 random bits, 768 output share bits). Check C had not finished
+after 45 minutes and check D had not run, so the dhk_top check has not passed as a whole.
 
 The check takes about a minute on dhk_poly and dhk_keyslot and 17 minutes on
 dhk_mkeccak, where every one of the 600 random bits gets its own cone.
@@ -210,5 +217,5 @@ Not run
   other than dhk_poly_engine, was not started.
 * make synth of every block not in the synthesis table above. The netlist check of
   dhk_cbd and dhk_mkeccak ran on a Yosys synthesis only.
-* The netlist check of dhk_pams, dhk_decode and dhk_top, which did not exist yet.
+* The netlist check of dhk_pams, and checks C and D of dhk_top.
 * The gate-level simulation of the synthesized netlist from X in Icarus.
