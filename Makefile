@@ -109,7 +109,7 @@ $(BUILD)/model/%: dv/model/%.cpp $(MODEL_SRC) dv/model/dhk_model.h
 
 # FORMAL
 formal:
-	dv/run_formal.sh $(BUILD) $(wildcard dv/formal/*.sby)
+	dv/run_formal.sh $(BUILD) $(wildcard dv/formal/*.sby dv/formal/*.smt2)
 
 # MUTANTS
 mutants:

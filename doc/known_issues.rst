@@ -17,12 +17,9 @@ Failing tests and proofs
 * ``formal/host_abort`` task ``wrap``: the abc pdr proof that every descriptor
   taken before an abort completes as ABORTED does not finish within its 240 s
   limit. The bounded task ``run`` passes.
-* ``formal/lane`` tasks ``d1``, ``d4``, ``d5``, ``d10``, ``d11`` and
-  ``decode``: the end-to-end lane property does not finish within its 900 s
-  limit, because the solver stalls on the switching and anchor products. The
-  ``compare`` task (masked carry-save stage, adder and comparator over every
-  operand and random bit) passes, and the unit tests check every x at every
-  width against the model.
+* The end-to-end lane property (``dv/formal/long/lane_full.sby``) does not finish
+  within its 900 s limit and is kept outside ``make formal``. The claim rests on the
+  composed lane proofs in ``make formal`` (doc/formal.rst, comparison lane).
 
 Targets and measurements
 ------------------------
@@ -38,22 +35,19 @@ Targets and measurements
   ``dhk_host`` only, not for the whole design.
 * The netlist query (``make netlist-check``) has been run per unit on
   ``dhk_poly``, ``dhk_keyslot``, ``dhk_cbd``, ``dhk_mkeccak``, ``dhk_pams``
-  and ``dhk_decode``, not on ``dhk_top``, where the random bits come from
-  registers inside ``dhk_rng`` rather than from ports.
+  and ``dhk_decode``. On ``dhk_top`` checks A and B passed and checks C and D
+  did not finish within the run, so the whole-engine query has not passed.
 * Of the 30 mutant rows, 19 are control lines and 11 datapath lines, because
   each unit's draw rounds its control share up.
 
 Design weaknesses
 -----------------
 
-* In ``dhk_mkeccak`` the gadget operands are forced to zero outside feed
-  cycles while the random bits are held, so after the last feed of a round a
-  first-stage register of the HPC2 gadget steps from b_j xor r to r. Under a
-  transition model this shows one share of b in another domain's register.
 * The Boolean-to-arithmetic conversion of ``dhk_cbd`` and the gadget
-  ``dhk_mul_arith`` are our own construction. Their second-order argument was
-  made by hand over pairs of glitch-extended probes and has not been checked
-  with a leakage tool or against a published proof.
+  ``dhk_mul_arith`` are our own construction. Their second-order argument
+  (architecture notes, probing arguments) was made by hand over pairs of
+  glitch-extended probes and has not been checked with a leakage tool or
+  against a published proof. It does not cover transitions.
 * The message conversion takes 18 residues a bit although it uses six, and the
   key selection of ``dhk_pams`` draws 936 bits against 768 in the original
   budget. The decapsulation total stays under 3,000,000.

@@ -142,7 +142,10 @@ coef_sh_t, lane_sh_t, word32_sh_t, word64_sh_t or key_sh_t carries share i in sl
 each element, and a port named <name>_share<i> carries share i. A gadget output carries
 share i in slice i. The unmask points are the dhk_share_gate instances inside
 dhk_unmask_arith and dhk_unmask_bool, found from the elaborated RTL. Random inputs are
-the ports i_rand and i_res.
+the ports i_rand and i_res. In a block that contains dhk_rng (dhk_top) they are the
+outputs of its consumer registers instead, that is the nets on o_rand_*, o_res and
+o_res_cbd of u_rng, read from the instance in the top source. Each of those bits must be
+driven by a register inside u_rng, or the check fails.
 
 * Check A. The forward cone of every random input bit passes only through combinational
   cells and ends on exactly one input pin of one gadget. A register, RAM, share gate or
@@ -152,11 +155,17 @@ the ports i_rand and i_res.
 * Check C. The forward cones of the three shares (input ports and gadget outputs) are
   disjoint outside the gadgets and unmask points, so no ordinary cell, register or RAM
   has two shares in its fan-in, even where the result reaches no shared output.
+* Check D. The netlist holds as many instances of each gadget type and of
+  dhk_share_gate as the elaborated RTL.
+
+A consumer register of dhk_rng holds its value through its own enable mux, so the cone of
+its bit returns to that register. Check A allows this one register and no other. The
+random bits are traced on a copy of the netlist cut down to their joint cone and the
+gadgets, because a cone expansion walks the whole module and dhk_top has over a thousand
+random bits.
 
 The check fails when a kept module is neither a known gadget nor a share gate, when a
-shared type has no known width, or when the top has no shared port. At dhk_top the
-random bits come from registers in dhk_rng rather than from ports, so check A is run on
-each unit.
+shared type has no known width, or when the top has no shared port or no random bit.
 
 What the check proves is structural. No path of any length, through any number of
 registers and RAMs, joins two shares outside a gadget or an unmask point, and every
@@ -263,7 +272,14 @@ dhk_poly          make synth        0             0        3               pass
 dhk_keyslot       make synth        100           2        3               pass
 dhk_cbd           Yosys, no ABC     228           10       0               pass
 dhk_mkeccak       Yosys, no ABC     600           200      3               pass
+dhk_decode        Yosys, no ABC     114           38       0               pass
+dhk_top           make synth        1,159         289      9               A, B pass
 ================  ================  ============  =======  ==============  ========
+
+The dhk_top netlist came from a synthesis of the whole engine made before the chi fresh
+bits of dhk_mkeccak were gated, which adds one AND cell a random bit and no gadget. Checks
+A and B passed on it (1,159 random bits, 768 output share bits). Check C had not finished
+after 45 minutes and check D had not run, so the dhk_top check has not passed as a whole.
 
 The check takes about a minute on dhk_poly and dhk_keyslot and 17 minutes on
 dhk_mkeccak, where every one of the 600 random bits gets its own cone.
@@ -300,5 +316,5 @@ Not run
 * make synth of every block not in the synthesis table above (dhk_dma, dhk_mkeccak,
   dhk_rng and dhk_seq on their own). They were synthesized and timed only as parts of
   dhk_top. The netlist check of dhk_cbd and dhk_mkeccak ran on a Yosys synthesis only.
-* The netlist check of dhk_pams, dhk_decode and dhk_top, which did not exist yet.
+* The netlist check of dhk_pams, and checks C and D of dhk_top.
 * The gate-level simulation of the synthesized netlist from X in Icarus.
