@@ -7,7 +7,7 @@ decode
 mode bmc
 compare: depth 31
 ~compare: depth 6
-timeout 600
+timeout 1500
 
 [engines]
 smtbmc bitwuzla
