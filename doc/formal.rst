@@ -147,6 +147,14 @@ the stated number of cycles after reset.
      - bmc
      - 24
      - pass, 214 s
+   * - dhk_top
+     - top_miter.sby
+     - two engines with the same port timing and their own read data, entropy and RAM
+       contents agree on every handshake, every port but the data fields and the
+       sequencer registers (see Engine miter)
+     - bmc
+     - 8 steps, 4 cycles
+     - pass, 331 s
 
 The make target of every row is ``make formal``. Each ``.sby`` runs all its tasks.
 
@@ -195,6 +203,93 @@ The abort properties found two faults in dhk_host, both reproduced in simulation
 The unbounded ``wrap`` task is still undecided within its 240 s limit and is listed as
 a known issue. ``host_queue.sby`` removes the abort assertions with ``chformal`` and
 ``host_sva`` defines ``SKIP_ABORT_CHECKS``, so those runs stay focused on the queue.
+
+Engine miter
+------------
+
+``dv/formal/dhk_top_miter.sv`` holds two copies of dhk_top that see the same port timing
+and carry different data. It checks that the sequencer and every handshake stay the same
+in both copies whatever keys, ciphertexts and entropy they hold. The inputs are split as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - input
+     - in the two copies
+   * - ``i_rst_n``, every AXI4-Lite input, the AXI4 valids, readies, IDs, responses and
+       RLAST, ``i_es_valid``, ``i_es_error``, ``i_kb_ready``
+     - shared
+   * - ``i_axi_rdata``
+     - own input per copy, equal on the two beats of a descriptor fetch
+   * - ``i_es_data``
+     - own input per copy
+   * - read data of every RAM macro (``dv/formal/stub``)
+     - free in every cycle, own per copy
+   * - flop RAMs and datapath registers without reset
+     - free initial value, own per copy
+
+From the first cycle after the reset cycle, the miter asserts that the two copies agree on:
+
+* every output of dhk_top except ``o_axi_wdata`` and the three key-bus shares, with each
+  payload (addresses, burst fields, responses, ``o_axil_rdata``, ``o_kb_tag``) compared
+  while its valid is asserted,
+* every command valid, done, busy and stream valid between the units in dhk_top, the unit
+  clock enables, the randomness allocation, the slot state and the host and sequencer
+  handshakes, with command and descriptor payloads compared while valid,
+* every register of dhk_seq and dhk_seq_draw, the same list as ``seq_miter``.
+
+The environment makes three assumptions and nothing more. Reset is asserted in the first
+cycle. A descriptor is a command from software, so the read beats of a descriptor fetch
+carry the same data in both copies. Both copies give the same verdict from the ek modulus
+check at the end of an ek stream and from the H(ek) check of an import, because software
+is told these verdicts and two keys that differ in them are not meant to look alike. The
+AXI traffic is not held to the protocol, and both copies see the same traffic.
+
+The unit clock gates are latches, so both runs use ``multiclock on``.
+``dv/formal/stub/ICGx1_ASAP7_75t_R.sv`` models the gate cell as a latch and an AND, and
+the miter builds the engine clock from the solver step, so one engine cycle takes two
+steps. The unit assertions in the RTL do not reach the model, so the runs check only the
+miter assertions.
+
+``top_miter.sby`` cuts every register of 16 bits or more in dhk_mkeccak, dhk_poly,
+dhk_rng, dhk_cbd, dhk_pams and dhk_decode, except the valid pipelines, to a free value in
+each step and in each copy. The cut model has every behaviour of the engine, so its pass
+carries over to the engine. A cut register that reaches control can show up as a
+failure, and the first cut, which also freed the valid pipeline of dhk_decode, failed in
+exactly that way. ``long/top_miter_full.sby`` runs the same miter on the whole engine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 15 15
+
+   * - run
+     - depth
+     - result
+     - time
+   * - ``top_miter.sby`` (``make formal``), ``smtbmc yices``
+     - 8 steps, the reset cycle and three cycles after it
+     - pass
+     - 331 s
+   * - ``long/top_miter_full.sby``, ``smtbmc yices``, run by hand with ``dv/run_formal.sh
+       <build> dv/formal/long/top_miter_full.sby``
+     - 8 steps, as above
+     - pass
+     - 662 s
+
+The times are wall clock with the two runs side by side on a shared machine. Yices spends about 10 s on each of the first steps of the whole engine and four to five
+minutes on step 7, which is why the whole-engine run is kept out of ``make formal``. With
+the cut, step 9 was still open after ten minutes, so neither run reaches a fifth cycle
+within that time.
+
+At this depth the engine is still in its reset sweep, and the host fetches no descriptor
+until the sweep ends, so no job, DMA load or unit command falls inside the bound. The runs
+show that reset and the first AXI4-Lite traffic leave the copies equal, and no more. That
+the handshakes of a whole DECAPS do not depend on the key or ciphertext rests on the
+unbounded ``seq_miter`` proof, which covers the sequencer for equal unit events, and on the
+zero cycle spread measured by ``top_decaps``. Neither shows that the unit events themselves
+are free of the data.
 
 Simulation twins
 ----------------
