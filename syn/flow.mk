@@ -27,3 +27,15 @@ netlist-check:
 	TMPDIR=/tmp TOP=$(DESIGN) FILELIST=rtl/filelists/$(or $(FILELIST),$(DESIGN)).f \
 		NETLIST=$(wildcard $(ORFS_RESULTS)/1_2_yosys.v) \
 		yosys -q -l $(BUILD)/netlist/$(DESIGN).log -c syn/netlist_check.tcl
+
+# GATE-LEVEL RESET
+# The synthesized netlist from X in Icarus with the platform's cell models. GATE_NETLIST
+# can name another netlist of the same block, for example 6_final.v after make pnr.
+GATE_NETLIST ?= $(ORFS_RESULTS)/1_2_yosys.v
+
+.PHONY: gate-reset
+gate-reset:
+	$(NEED_DESIGN)
+	$(if $(filter $(ORFS_RESULTS)/1_2_yosys.v,$(GATE_NETLIST)),$(ORFS) synth)
+	python3 syn/gate_reset.py $(DESIGN) $(GATE_NETLIST) $(FLOW_HOME)/platforms/asap7/verilog/stdcell \
+		$(BUILD)/gate/$(DESIGN)
