@@ -20,7 +20,7 @@ def fail(text):
 
 # PORTS OF THE TOP MODULE
 text = Path(netlist).read_text()
-body = re.search(rf"^module {design}\(.*?^endmodule", text, re.S | re.M)
+body = re.search(rf"^module {design}\s*\(.*?^endmodule", text, re.S | re.M)
 if body is None:
     fail(f"no module {design} in {netlist}")
 ports = re.findall(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+);", body.group(0), re.M)

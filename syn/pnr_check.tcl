@@ -34,16 +34,24 @@ if {$unrouted > 0} {
   incr failures
 }
 
-# The router writes its final violation count to the metrics of its stage.
+# The router writes its final violation count to the metrics of its stage and lists every
+# violation in its report. Both must be there and agree.
+set drc_metric missing
 set metrics $::env(LOG_DIR)/5_2_route.json
-set drc -1
 if {[file exists $metrics]} {
   set metrics_handle [open $metrics r]
-  regexp {"detailedroute__route__drc_errors":\s*(\d+)} [read $metrics_handle] -> drc
+  regexp {"detailedroute__route__drc_errors":\s*(\d+)} [read $metrics_handle] -> drc_metric
   close $metrics_handle
 }
-note $handle "router DRC violations: $drc"
-if {$drc != 0} {
+set drc_listed missing
+set drc_report $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_report]} {
+  set drc_handle [open $drc_report r]
+  set drc_listed [regexp -all -line {^\s*violation type:} [read $drc_handle]]
+  close $drc_handle
+}
+note $handle "router DRC violations: $drc_metric in the metrics, $drc_listed in $drc_report"
+if {$drc_metric ne "0" || $drc_listed ne "0"} {
   incr failures
 }
 
@@ -51,17 +59,32 @@ if {$drc != 0} {
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
-  note $handle [format "%s setup WNS %.1f ps, hold WNS %.1f ps" $corner $setup $hold]
+  set setup_tns [total_negative_slack -max -corner $corner]
+  set hold_tns [total_negative_slack -min -corner $corner]
+  note $handle [format "%s setup WNS %.1f ps TNS %.1f ps, hold WNS %.1f ps TNS %.1f ps" \
+    $corner $setup $setup_tns $hold $hold_tns]
   if {$setup < 0 || $hold < 0} {
     incr failures
   }
 }
+
+# A port without an input or output delay would drop out of the figures above.
+sta::redirect_string_begin
+check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock
+set unconstrained [regexp -all -line {^\s+\S+$} [sta::redirect_string_end]]
+note $handle "ports and endpoints without constraints: $unconstrained"
+if {$unconstrained > 0} {
+  incr failures
+}
+
+# WORST PATHS
+# The summary handle is closed first, so the paths are appended after it.
+close $handle
 foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay max -fields {fanout cap slew} >> $report
   report_checks -corner $corner -path_delay min >> $report
 }
 report_design_area >> $report
-close $handle
 
 if {$failures > 0} {
   puts "PNR CHECK FAIL: $failures of the checks failed, see $report"
