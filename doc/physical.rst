@@ -14,11 +14,12 @@ File                       Contents
 =========================  ===============================================================
 syn/config.mk              Flow configuration for any block
 syn/constraint.sdc         Clock and port constraints for any block
-syn/flow.mk                make synth, make pnr and make netlist-check
+syn/flow.mk                make synth, make pnr, make netlist-check and make gate-reset
 syn/timing.tcl             Timing summary and worst paths of the synthesized netlist
 syn/synth_report.py        Figures of make synth and the check of gadget instances
 syn/pnr_check.tcl          Routing, DRC and timing checks of the finished layout
 syn/netlist_check.tcl      Structural query on randomness and share separation
+syn/gate_reset.py          Reset of the synthesized netlist from X in Icarus
 =========================  ===============================================================
 
 The sources are rtl/filelists/<DESIGN>.f without the files under rtl/macros. The macro
@@ -127,6 +128,58 @@ instance renamed in the netlist, the report gave 39 gadgets in the RTL against 3
 netlist, named the missing module and found the cell counts apart. A stray line in the
 timing summary, a missing corner, a negative setup figure, unclocked registers and a
 problem count in synth_check.txt each failed it as well.
+
+Layout checks
+-------------
+
+make pnr runs the stock flow to its final stage and then syn/pnr_check.tcl on the final
+database with the parasitics extracted from it (6_final.spef). Clocks are propagated, so
+the figures include the built clock tree. The check prints each figure below and writes
+it with the worst paths to dhk_pnr_check.rpt. A missing database, parasitics file,
+metrics file or DRC report fails the target.
+
+==============================  ==============================================  ====================
+Figure                          Source                                          Fails when
+==============================  ==============================================  ====================
+Unrouted nets                   signal nets with two or more pins and no wire   any
+Router DRC violations           detailedroute__route__drc_errors in the route   not zero in both, or
+                                metrics, and the entries of 5_route_drc.rpt     either missing
+Setup WNS and TNS               worst_slack and total_negative_slack -max at    negative at either
+                                WC and BC                                       corner
+Hold WNS and TNS                the same with -min                              negative at either
+                                                                                corner
+Port delays                     a -min and a -max input or output delay for     any missing
+                                every port bit except the clock, read from the
+                                SDC that the flow wrote (6_final.sdc)
+Unconstrained endpoints         check_setup for inputs without an input delay,  any
+                                unclocked registers and endpoints without a
+                                required time
+==============================  ==============================================  ====================
+
+The port delays are read from the SDC because STA does not list an output that has no
+output delay.
+
+We confirmed on a copy of the dhk_host results that the check fails. A DRC count of 3 in
+the metrics with the DRC report deleted, a clock of 2,000 ps in the final SDC (setup WNS
+-300.3 ps at WC), a missing metrics file, and a final SDC without the -min delay of o_irq
+and the -max delay of i_desc[7] each failed it.
+
+Gate-level reset
+----------------
+
+make gate-reset DESIGN=<block> simulates the synthesized netlist (1_2_yosys.v, from make
+synth or make pnr) in Icarus Verilog with the functional models of the ASAP7 cells, read
+from the platform folder of the flow. GATE_NETLIST can name another netlist of the same
+block, such as the routed 6_final.v. syn/gate_reset.py reads the ports of the top module
+from the netlist and writes a testbench for it, so the same script serves every block.
+
+Every register starts at X. i_rst_n is held low for four clock edges and every other
+input is held at zero throughout, so only the reset can make an output known. Every bit of
+every output is sampled in the last reset cycle and in each of the eight cycles after
+i_rst_n rises. One unknown bit fails the target, and the script lists the unknown bits of
+each output with the cycles in which they were seen. Holding i_rst_n high from the start
+(GATE_RESET_CYCLES=0) fails dhk_seq on 28 of its 30 outputs, which shows that the check
+sees X through the cell models.
 
 Netlist check
 -------------
@@ -268,14 +321,53 @@ dhk_mkeccak       Yosys, no ABC     600           200      3               pass
 The check takes about a minute on dhk_poly and dhk_keyslot and 17 minutes on
 dhk_mkeccak, where every one of the 600 random bits gets its own cone.
 
-Layout (make pnr):
+Layout (make pnr DESIGN=<block>). The figures of the finished layout come from
+syn/pnr_check.tcl on the final database with extracted parasitics. The stage figures are
+the flow's own metrics.
 
-dhk_poly has 50,449 cells, past the 40,000 at which layout runs unit by unit, so we laid
+dhk_host passed make pnr with the shared configuration and SDC as they stand, so no flow
+setting was changed for it. Its synthesis in this run gave 8,764 cells and 1,196 um2. The
+block is pin-limited rather than cell-limited, because 763 ports sit on the edge of a die of
+56.7 um by 56.7 um. The whole run took 32 minutes on two cores, 24 of them in detailed
+routing.
+
+==================================  ===============  ===============
+Figure (make pnr DESIGN=dhk_host)   Target           Result
+==================================  ===============  ===============
+Unrouted nets                       0                0
+Router DRC violations               0                0
+Setup WNS at WC                     not negative     199.7 ps
+Hold WNS at WC                      not negative     47.9 ps
+Setup WNS at BC                     not negative     373.8 ps
+Hold WNS at BC                      not negative     21.1 ps
+Setup and hold TNS, both corners    0                0
+Port bits without min or max delay  0                0 of 762
+Unconstrained endpoints             0                0
+Instances without fill cells                         10,502
+Utilization                                          44.7 %
+==================================  ===============  ===============
+
+=============  ===========  ===========  ================  ===============
+Stage          Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
+=============  ===========  ===========  ================  ===============
+Floorplan      8,856        40.3 %       269.6             25.0
+Placement      9,170        40.2 %       257.5             42.6
+Clock tree     10,502       44.7 %       177.9             0.1
+Global route                             139.8             13.4
+Final          10,502       44.7 %       199.7             21.1
+=============  ===========  ===========  ================  ===============
+
+Clock tree synthesis inserted 1,178 hold buffers. The detailed router started from 2,272
+violations and reached zero in its fifth iteration (260, 127, 2, then 0). The worst setup
+path at WC runs from the retire pointer to o_dma_clk_en, and the worst hold path at BC
+from i_desc into an entry of the job queue. The antenna check after routing reported no
+violation.
+
+dhk_poly has 50,449 cells, past the 40,000 at which layout runs unit by unit, so we lay
 out one of its three identical share engines with its eight bank RAMs (make pnr
-DESIGN=dhk_poly_engine FILELIST=dhk_poly). The run passed floorplan, placement, clock
-tree synthesis and global routing, and was in detailed routing when these notes were
-written, so make pnr has not yet passed for any block. The figures below are the flow's
-own stage metrics.
+DESIGN=dhk_poly_engine FILELIST=dhk_poly). An earlier run passed floorplan, placement,
+clock tree synthesis and global routing, and was stopped in detailed routing after 3,785
+violations in the first iteration.
 
 =============  ===========  ===========  ================  ===============
 Stage          Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
@@ -286,19 +378,37 @@ Clock tree     19,462       42.2 %       253.1             0.0
 Global route                             165.8             -1.8
 =============  ===========  ===========  ================  ===============
 
-The detailed router reported 3,785 violations after its first iteration and was in its
-second iteration of at most 64.
+A second run of dhk_poly_engine with the checks above was started after dhk_host finished
+and had not finished when these notes were written.
 
-The small hold violations left after global routing (total -4.7 ps) must be gone at the
-end of detailed routing for make pnr to pass.
+Gate-level reset (make gate-reset DESIGN=<block>):
+
+================  ============  ==========================  ======================================
+Block             Netlist       Output bits known           Result
+================  ============  ==========================  ======================================
+dhk_seq           1_2_yosys.v   204 of 204 (30 outputs)     pass
+dhk_host          1_2_yosys.v   256 of 399 (23 outputs)     fail, o_job and o_comp_req_data
+dhk_host          6_final.v     256 of 399 (23 outputs)     fail, o_job and o_comp_req_data
+================  ============  ==========================  ======================================
+
+Every control output of dhk_host is known from the last reset cycle on, including
+o_job_valid and o_comp_req_valid. The 121 bits of o_job and 22 bits of o_comp_req_data
+(the tag, slot and opcode fields) stay X through all eight cycles after reset, because
+they are read from the job queue entries (queue_job_r), which have no reset. The valid of
+each is low, so no unit takes the X, but the check counts every output bit and fails. The
+case is listed in dv/known_issues.txt as gate_reset:dhk_host. Resetting queue_job_r, or at
+least its opcode, pset, slot, policy and tag fields, in the RTL would clear it. The
+routed netlist gave the same unknown bits as the synthesized one.
 
 Not run
 -------
 
-* A finished layout of any block. Layout of the whole dhk_poly, and of every block
-  other than dhk_poly_engine, was not started.
+* A finished layout of any block other than dhk_host. Layout of the whole dhk_poly,
+  of dhk_keyslot and of every other block was not started.
 * make synth of every block not in the synthesis table above (dhk_dma, dhk_mkeccak,
-  dhk_rng and dhk_seq on their own). They were synthesized and timed only as parts of
+  dhk_rng and dhk_seq on their own). dhk_seq was synthesized by the flow for make
+  gate-reset, without the timing report of make synth. They were synthesized and timed only as parts of
   dhk_top. The netlist check of dhk_cbd and dhk_mkeccak ran on a Yosys synthesis only.
 * The netlist check of dhk_pams, dhk_decode and dhk_top, which did not exist yet.
-* The gate-level simulation of the synthesized netlist from X in Icarus.
+* make gate-reset of every block other than dhk_host and dhk_seq.
+* The top-level test on the synthesized netlist.

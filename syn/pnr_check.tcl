@@ -68,11 +68,62 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# A port without an input or output delay would drop out of the figures above.
+# PORT DELAYS
+# Every data port must carry its own minimum and maximum delay. STA does not list an output
+# without an output delay, so the delays are read per port bit from the SDC that the flow
+# wrote, where a line without -min or -max sets both.
+set delays [dict create]
+set clock_ports {}
+set sdc_handle [open $::env(RESULTS_DIR)/6_final.sdc r]
+foreach line [split [read $sdc_handle] "\n"] {
+  if {![regexp {\[get_ports \{([^\}]*)\}\]} $line -> names]
+    && ![regexp {\[get_ports ([^\]\[\s]+)\]} $line -> names]} {
+    continue
+  }
+  if {[string match "create_clock *" $line]} {
+    lappend clock_ports {*}$names
+    continue
+  }
+  if {![regexp {^set_(input|output)_delay } $line -> direction]} {
+    continue
+  }
+  set bounds [regexp -all -inline -- {-min|-max} $line]
+  if {$bounds eq {}} {
+    set bounds {-min -max}
+  }
+  foreach name $names {
+    foreach bound $bounds {
+      dict set delays "$direction $name $bound" 1
+    }
+  }
+}
+close $sdc_handle
+
+set ports 0
+set missing 0
+foreach bterm [[ord::get_db_block] getBTerms] {
+  set name [$bterm getName]
+  if {[$bterm getSigType] in {POWER GROUND} || $name in $clock_ports} {
+    continue
+  }
+  set direction [expr {[$bterm getIoType] eq "INPUT" ? "input" : "output"}]
+  incr ports
+  foreach bound {-min -max} {
+    if {![dict exists $delays "$direction $name $bound"]} {
+      incr missing
+    }
+  }
+}
+note $handle "port bits: $ports, minimum or maximum delays missing: $missing"
+if {$ports == 0 || $missing > 0} {
+  incr failures
+}
+
+# An input without a delay, an unclocked register or an endpoint without a required time
 sta::redirect_string_begin
-check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock
+check_setup -verbose -no_input_delay -unconstrained_endpoints -no_clock
 set unconstrained [regexp -all -line {^\s+\S+$} [sta::redirect_string_end]]
-note $handle "ports and endpoints without constraints: $unconstrained"
+note $handle "unconstrained inputs, registers and endpoints: $unconstrained"
 if {$unconstrained > 0} {
   incr failures
 }
