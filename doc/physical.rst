@@ -250,7 +250,8 @@ dhk_top           396,063  69,639      359.2        1.6         Trivium state of
 dhk_poly          50,449   11,744      688.8        4.2         into the control word u_ctrl.o_ctl
 dhk_poly_engine   16,457   3,865       467.7        -17.8       i_ctl into butterfly pre stage
 dhk_keyslot       33,350   13,921      228.1        1.1         i_res through dhk_ref_arith
-dhk_host          8,603    1,185       260.0        25.7        i_slot_info to o_job (feedthrough)
+dhk_host          8,764    1,196       422.8        25.7        i_seq_dma_en to o_dma_clk_en
+                                                                (feedthrough)
 dhk_xof           26,943   4,224       1,090.5      1.5         i_cmd_valid into the rate register
 dhk_cbd           21,165   2,938       474.4        18.7        i_res into the refresh of the
                                                                 second B2A multiply
@@ -326,10 +327,9 @@ syn/pnr_check.tcl on the final database with extracted parasitics. The stage fig
 the flow's own metrics.
 
 dhk_host passed make pnr with the shared configuration and SDC as they stand, so no flow
-setting was changed for it. Its synthesis in this run gave 8,764 cells and 1,196 um2. The
-block is pin-limited rather than cell-limited, because 763 ports sit on the edge of a die of
-56.7 um by 56.7 um. The whole run took 32 minutes on two cores, 24 of them in detailed
-routing.
+setting was changed for it. The block is pin-limited rather than cell-limited, because 763
+ports sit on the edge of a die of 56.7 um by 56.7 um. The whole run took 32 minutes on two
+cores, 24 of them in detailed routing.
 
 ==================================  ===============  ===============
 Figure (make pnr DESIGN=dhk_host)   Target           Result
