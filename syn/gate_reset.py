@@ -23,9 +23,12 @@ text = Path(netlist).read_text()
 body = re.search(rf"^module {design}\s*\(.*?^endmodule", text, re.S | re.M)
 if body is None:
     fail(f"no module {design} in {netlist}")
+header = re.match(r"module \w+\s*\(([^;]*)\);", body.group(0))
 ports = re.findall(r"^\s*(input|output)\s+(?:\[(\d+):(\d+)\]\s+)?(\w+);", body.group(0), re.M)
-inputs = [(name, int(msb or 0) - int(lsb or 0) + 1) for kind, msb, lsb, name in ports if kind == "input"]
-outputs = [(name, int(msb or 0) - int(lsb or 0) + 1) for kind, msb, lsb, name in ports if kind == "output"]
+if header is None or len(header.group(1).split(",")) != len(ports):
+    fail("the port declarations of the top module do not match its header")
+inputs = [(name, abs(int(msb or 0) - int(lsb or 0)) + 1) for kind, msb, lsb, name in ports if kind == "input"]
+outputs = [(name, abs(int(msb or 0) - int(lsb or 0)) + 1) for kind, msb, lsb, name in ports if kind == "output"]
 names = [name for name, _ in inputs]
 if "i_clk" not in names or "i_rst_n" not in names or not outputs:
     fail("the top module needs i_clk, i_rst_n and at least one output")
