@@ -365,21 +365,27 @@ violation.
 
 dhk_poly has 50,449 cells, past the 40,000 at which layout runs unit by unit, so we lay
 out one of its three identical share engines with its eight bank RAMs (make pnr
-DESIGN=dhk_poly_engine FILELIST=dhk_poly). An earlier run passed floorplan, placement,
-clock tree synthesis and global routing, and was stopped in detailed routing after 3,785
-violations in the first iteration.
+DESIGN=dhk_poly_engine FILELIST=dhk_poly). Its synthesis in this run gave 17,250 cells
+and 3,943 um2 on a die of 101.8 um by 101.8 um. The run passed floorplan, placement, clock
+tree synthesis and global routing with no negative slack and no routing overflow, and was
+in the first iteration of detailed routing when these notes were written, so it has no
+figures of a finished layout yet.
 
 =============  ===========  ===========  ================  ===============
 Stage          Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
 =============  ===========  ===========  ================  ===============
-Floorplan      17,095       40.4 %
-Placement                                130.4             -3.9
-Clock tree     19,462       42.2 %       253.1             0.0
-Global route                             165.8             -1.8
+Floorplan      17,888       40.4 %       442.5             -17.8
+Placement      18,026       40.0 %       174.9             0.8
+Clock tree     20,537       42.3 %       271.3             0.1
+Global route                             179.1             27.9
 =============  ===========  ===========  ================  ===============
 
-A second run of dhk_poly_engine with the checks above was started after dhk_host finished
-and had not finished when these notes were written.
+The negative hold slack at floorplan is on the bank RAM read address, which comes straight
+from an input port in this build. Clock tree synthesis inserted 2,329 hold buffers, and no
+hold path was negative from detailed placement on. Macro placement took 4 minutes and
+global routing 7. The detailed router reported 4,100 violations after its first iteration,
+which took 17 minutes. An earlier run of the same block, on older sources, had 3,785
+violations after the first iteration.
 
 Gate-level reset (make gate-reset DESIGN=<block>):
 
@@ -403,8 +409,9 @@ routed netlist gave the same unknown bits as the synthesized one.
 Not run
 -------
 
-* A finished layout of any block other than dhk_host. Layout of the whole dhk_poly,
-  of dhk_keyslot and of every other block was not started.
+* A finished layout of any block other than dhk_host. dhk_poly_engine was in detailed
+  routing, and layout of the whole dhk_poly, of dhk_keyslot and of every other block was
+  not started.
 * make synth of every block not in the synthesis table above (dhk_dma, dhk_mkeccak,
   dhk_rng and dhk_seq on their own). dhk_seq was synthesized by the flow for make
   gate-reset, without the timing report of make synth. They were synthesized and timed only as parts of
