@@ -380,9 +380,8 @@ Clock tree     20,537       42.3 %       271.3             0.1
 Global route                             179.1             27.9
 =============  ===========  ===========  ================  ===============
 
-The negative hold slack at floorplan is on the bank RAM read address, which comes straight
-from an input port in this build. Clock tree synthesis inserted 2,329 hold buffers, and no
-hold path was negative from detailed placement on. Macro placement took 4 minutes and
+Hold was negative until global placement, and no hold path was negative from detailed
+placement on. Clock tree synthesis inserted 2,329 hold buffers. Macro placement took 4 minutes and
 global routing 7. The detailed router reported 4,100 violations after its first iteration,
 which took 17 minutes. An earlier run of the same block, on older sources, had 3,785
 violations after the first iteration.
