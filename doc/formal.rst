@@ -160,18 +160,12 @@ the stated number of cycles after reset.
      - none
      - pass, under 1 s
    * - dhk_seq
-     - seq_miter.sby ``prove``
+     - seq_miter.sby
      - two sequencers on one job and event stream hold the same registers and produce
        the same outputs, from arbitrary register values and one reset cycle
      - prove (k-induction)
      - unbounded
      - pass, 28 s
-   * - dhk_seq
-     - seq_miter.sby ``bmc``
-     - the same assertions from reset
-     - bmc
-     - 24
-     - pass, 214 s
    * - dhk_top
      - top_miter.sby
      - two engines with the same port timing and their own read data, entropy and RAM

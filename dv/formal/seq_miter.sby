@@ -1,12 +1,6 @@
-[tasks]
-prove
-bmc
-
 [options]
-prove: mode prove
-prove: depth 2
-bmc: mode bmc
-bmc: depth 24
+mode prove
+depth 2
 
 [engines]
 smtbmc bitwuzla
