@@ -9,6 +9,7 @@
 #include <vector>
 
 #include "top_bench.h"
+#include "top_entropy.h"
 #include "top_keys.h"
 #include "top_probe.h"
 #include "top_software.h"
@@ -329,25 +330,6 @@ inline std::string slot_same(const SlotImage& before, const SlotImage& after, bo
     if (before.z != after.z) return "z share words changed";
   }
   return "";
-}
-
-// ENTROPY SEEDS
-// Seeds of a KEYGEN or ENCAPS rebuilt from the words the entropy port gave, in the order of the
-// interface specification.
-inline std::vector<Bytes> entropy_seeds(const std::vector<uint32_t>& words, size_t first, int seeds) {
-  std::vector<Bytes> out(size_t(seeds), Bytes(32, 0));
-  size_t group_words = size_t(8 * seeds);
-  for (int share = 0; share < 3; ++share) {
-    size_t group = first + 10 + size_t(share) * (group_words + 1);
-    for (int seed = 0; seed < seeds; ++seed) {
-      for (int j = 0; j < 8; ++j) {
-        size_t at = group + size_t(seed * 8 + j);
-        uint32_t word = at < words.size() ? words[at] : 0;
-        for (int b = 0; b < 4; ++b) out[size_t(seed)][size_t(4 * j + b)] ^= uint8_t(word >> (8 * b));
-      }
-    }
-  }
-  return out;
 }
 
 }  // namespace top

@@ -12,6 +12,7 @@
 #include "dhk_model.h"
 #include "top_bench.h"
 #include "top_boundary.h"
+#include "top_entropy.h"
 #include "top_internal.h"
 #include "top_keys.h"
 #include "top_probe.h"
@@ -19,9 +20,6 @@
 
 namespace top {
 
-constexpr size_t RESEED_WORDS = 10;
-constexpr size_t SEED_WORDS = 8;
-constexpr int SHARES = 3;
 constexpr int KEYSLOTS = 4;
 
 inline const char* size_name(int pset) {
@@ -30,40 +28,6 @@ inline const char* size_name(int pset) {
 }
 
 inline const char* policy_name(uint32_t policy) { return policy == DHK_POLICY_KEYBUS ? "keybus" : "memory"; }
-
-// SEEDS FROM THE ENTROPY LOG
-// Ten reseed words, then one share group per domain with a discarded word between groups.
-// A group holds every seed of the job, d before z, eight words each.
-struct SeedDraw {
-  std::vector<std::array<Bytes, SHARES>> shares;  // [seed][share]
-  std::vector<Bytes> seeds;                        // XOR of the three shares
-  bool complete = false;
-};
-
-inline size_t entropy_words(int seeds) { return RESEED_WORDS + size_t(SHARES) * SEED_WORDS * size_t(seeds) + 2; }
-
-inline SeedDraw seeds_from_entropy(const std::vector<uint32_t>& words, size_t first, int seeds) {
-  SeedDraw draw;
-  draw.complete = words.size() >= first + entropy_words(seeds);
-  draw.shares.assign(size_t(seeds), {Bytes(32, 0), Bytes(32, 0), Bytes(32, 0)});
-  draw.seeds.assign(size_t(seeds), Bytes(32, 0));
-  if (!draw.complete) return draw;
-  size_t group_words = SEED_WORDS * size_t(seeds);
-  for (int share = 0; share < SHARES; ++share) {
-    size_t group = first + RESEED_WORDS + size_t(share) * (group_words + 1);
-    for (int seed = 0; seed < seeds; ++seed) {
-      for (size_t j = 0; j < SEED_WORDS; ++j) {
-        uint32_t word = words[group + size_t(seed) * SEED_WORDS + j];
-        for (int b = 0; b < 4; ++b) {
-          uint8_t value = uint8_t(word >> (8 * b));
-          draw.shares[size_t(seed)][size_t(share)][4 * j + size_t(b)] = value;
-          draw.seeds[size_t(seed)][4 * j + size_t(b)] ^= value;
-        }
-      }
-    }
-  }
-  return draw;
-}
 
 // SCOPE LOOKUP
 inline std::string outermost_scope(const Signals& signals, const std::vector<std::string>& ports) {

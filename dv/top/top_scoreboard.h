@@ -10,6 +10,7 @@
 
 #include "dhk_model.h"
 #include "top_bench.h"
+#include "top_entropy.h"
 #include "top_keys.h"
 #include "top_software.h"
 
@@ -84,25 +85,6 @@ inline size_t output_bytes(const Descriptor& desc) {
 }
 
 inline bool runs_past_end(uint32_t addr, size_t bytes) { return uint64_t(addr) + bytes - 1 > 0xFFFFFFFFull; }
-
-// Seeds of KEYGEN (d, z) or ENCAPS (m) from the job's entropy words, in the order of the
-// interface specification: ten reseed words, then the share groups with one discarded
-// word between them.
-inline std::vector<Bytes> entropy_seeds(const std::vector<uint32_t>& words, int seeds) {
-  std::vector<Bytes> out(size_t(seeds), Bytes(32, 0));
-  size_t group_words = size_t(8 * seeds);
-  for (int share = 0; share < 3; ++share) {
-    size_t group = 10 + size_t(share) * (group_words + 1);
-    for (int seed = 0; seed < seeds; ++seed) {
-      for (int j = 0; j < 8; ++j) {
-        size_t at = group + size_t(seed * 8 + j);
-        uint32_t word = at < words.size() ? words[at] : 0;
-        for (int b = 0; b < 4; ++b) out[size_t(seed)][size_t(4 * j + b)] ^= uint8_t(word >> (8 * b));
-      }
-    }
-  }
-  return out;
-}
 
 // PREDICTION
 struct Outcome {
@@ -194,7 +176,7 @@ inline Outcome predict(const RandomJob& job, const Slots& slots, const Observed&
 
   // Compute and output phases
   if (d.opcode == DHK_OP_KEYGEN) {
-    std::vector<Bytes> seeds = entropy_seeds(seen.words, 2);
+    std::vector<Bytes> seeds = draw_seeds(seen.words, 0, 2).seeds;
     dhk::KeyPair pair = dhk::mlkem_keygen(pset, seeds[0].data(), seeds[1].data());
     out.ek = pair.ek;
     out.new_slot = SlotKey{true, pset, d.policy, pair.dk};
@@ -202,7 +184,7 @@ inline Outcome predict(const RandomJob& job, const Slots& slots, const Observed&
     return out;
   }
   if (d.opcode == DHK_OP_ENCAPS) {
-    Bytes m = entropy_seeds(seen.words, 1)[0];
+    Bytes m = draw_seeds(seen.words, 0, 1).seeds[0];
     dhk::EncapsResult result = dhk::mlkem_encaps(pset, job.input, m.data());
     out.c = result.c;
     out.key = result.K;

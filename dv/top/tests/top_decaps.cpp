@@ -9,6 +9,7 @@
 #include "../top_bench.h"
 #include "../top_boundary.h"
 #include "../top_enables.h"
+#include "../top_entropy.h"
 #include "../top_fresh.h"
 #include "../top_internal.h"
 #include "../top_keys.h"
@@ -27,7 +28,6 @@ constexpr uint64_t DECAPS_768_LIMIT = 14000;
 constexpr uint64_t FRESH_BITS_768_LIMIT = 3000000;
 constexpr uint64_t SWEEP_LIMIT = 2048;
 constexpr uint64_t IDLE_CYCLES = 10000;
-constexpr long RESEED_WORDS = 10;
 constexpr int KEYS_PER_SET = 2;
 
 struct Ciphertext {
@@ -335,7 +335,7 @@ TOP_TEST(top_decaps) {
       imports[size_t(pset)].push_back(run_measured(desc, result));
       TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "IMPORT set %d key %d: status %s", pset,
                key_number, status_name(result.record.status));
-      TB_CHECK(result.entropy_words == RESEED_WORDS, "IMPORT took %ld entropy words", result.entropy_words);
+      TB_CHECK(result.entropy_words == long(RESEED_WORDS), "IMPORT took %ld entropy words", result.entropy_words);
       std::printf("IMPORT set %d key %d: %lu cycles\n", pset, key_number, (unsigned long)result.cycles);
       print_enables("enabled:", imports[size_t(pset)].back().enables);
       uint32_t valid = sw.slot_valid();
@@ -420,7 +420,7 @@ TOP_TEST(top_decaps) {
         TB_CHECK(bench.mem->read_bytes(key_addr, 32) == item.expected,
                  "DECAPS set %d key %d %s: K differs from the model", pset, key_number, label);
         TB_CHECK(bench.mem->written_in(key_addr, 32) == 32, "K not written as 32 bytes");
-        TB_CHECK(result.entropy_words == RESEED_WORDS, "DECAPS took %ld entropy words", result.entropy_words);
+        TB_CHECK(result.entropy_words == long(RESEED_WORDS), "DECAPS took %ld entropy words", result.entropy_words);
 
         // Only K and the record may be written
         const auto& log = bench.mem->write_log();

@@ -4,6 +4,7 @@
 #include <vector>
 
 #include "../top_bench.h"
+#include "../top_entropy.h"
 #include "../top_keys.h"
 #include "../top_ops.h"
 #include "../top_probe.h"
@@ -91,9 +92,9 @@ class EncapsTest {
 
     TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "%s: status %s", name,
              status_name(result.record.status));
-    TB_CHECK(size_t(result.entropy_words) == entropy_words(1), "%s: %ld entropy words taken, expected %zu", name,
-             result.entropy_words, entropy_words(1));
-    SeedDraw draw = seeds_from_entropy(bench.entropy->taken(), words_before, 1);
+    TB_CHECK(size_t(result.entropy_words) == seed_job_words(1), "%s: %ld entropy words taken, expected %zu", name,
+             result.entropy_words, seed_job_words(1));
+    SeedDraw draw = draw_seeds(bench.entropy->taken(), words_before, 1);
     dhk::EncapsTrace trace;
     dhk::EncapsResult expected = dhk::mlkem_encaps(pset, key.pair.ek, draw.seeds[0].data(), &trace);
 
@@ -199,8 +200,8 @@ class EncapsTest {
     TB_CHECK(result.completed && result.record.status == DHK_ST_EK_MODULUS,
              "%s: coefficient %zu = %u, status %s, expected EK_MODULUS", name, index, value,
              status_name(result.record.status));
-    TB_CHECK(size_t(result.entropy_words) == entropy_words(1), "%s: %ld entropy words taken, expected %zu", name,
-             result.entropy_words, entropy_words(1));
+    TB_CHECK(size_t(result.entropy_words) == seed_job_words(1), "%s: %ld entropy words taken, expected %zu", name,
+             result.entropy_words, seed_job_words(1));
     std::vector<tb::AxiTxn> writes = job_writes(bench, sw, log_before);
     TB_CHECK(writes.empty(), "%s: %zu write bursts besides the record, the first at 0x%08x", name, writes.size(),
              writes.empty() ? 0u : writes[0].addr);

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "../top_bench.h"
+#include "../top_entropy.h"
 #include "../top_faults.h"
 #include "../top_jobs.h"
 #include "../top_keys.h"
@@ -321,14 +322,14 @@ class FaultTest {
     // Outputs against the model
     const auto& taken = bench.entropy->taken();
     if (c.op == Op::ENCAPS) {
-      Bytes m = entropy_seeds(taken, words_before, 1)[0];
+      Bytes m = draw_seeds(taken, words_before, 1).seeds[0];
       dhk::EncapsResult expected = dhk::mlkem_encaps(c.pset, job.peer_ek, m.data());
       job.expected_k = expected.K;
       TB_CHECK(bench.mem->read_bytes(job.desc.out_addr, job.out_size) == expected.c, "%s: c differs from the model",
                what);
     }
     if (c.op == Op::KEYGEN) {
-      std::vector<Bytes> seeds = entropy_seeds(taken, words_before, 2);
+      std::vector<Bytes> seeds = draw_seeds(taken, words_before, 2).seeds;
       dhk::KeyPair expected = dhk::mlkem_keygen(c.pset, seeds[0].data(), seeds[1].data());
       TB_CHECK(bench.mem->read_bytes(job.desc.out_addr, job.out_size) == expected.ek, "%s: ek differs from the model",
                what);
@@ -674,7 +675,7 @@ class FaultTest {
       TB_CHECK(ring || out || key, "%s: write burst at 0x%08x, outside the ring and the job outputs", what, a);
     }
     if (c.op == Op::ENCAPS) {
-      std::vector<Bytes> seeds = entropy_seeds(bench.entropy->taken(), words_before, 1);
+      std::vector<Bytes> seeds = draw_seeds(bench.entropy->taken(), words_before, 1).seeds;
       long taken = long(bench.entropy->taken().size() - words_before);
       if (taken >= job.entropy_words) {
         dhk::EncapsResult expected = dhk::mlkem_encaps(c.pset, job.peer_ek, seeds[0].data());

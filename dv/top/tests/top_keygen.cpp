@@ -4,6 +4,7 @@
 #include <vector>
 
 #include "../top_bench.h"
+#include "../top_entropy.h"
 #include "../top_keys.h"
 #include "../top_ops.h"
 #include "../top_probe.h"
@@ -89,9 +90,9 @@ class KeyGenTest {
 
     TB_CHECK(run.result.completed && run.result.record.status == DHK_ST_OK, "%s: status %s", what.c_str(),
              status_name(run.result.record.status));
-    TB_CHECK(size_t(run.result.entropy_words) == entropy_words(2), "%s: %ld entropy words taken, expected %zu",
-             what.c_str(), run.result.entropy_words, entropy_words(2));
-    run.draw = seeds_from_entropy(bench.entropy->taken(), words_before, 2);
+    TB_CHECK(size_t(run.result.entropy_words) == seed_job_words(2), "%s: %ld entropy words taken, expected %zu",
+             what.c_str(), run.result.entropy_words, seed_job_words(2));
+    run.draw = draw_seeds(bench.entropy->taken(), words_before, 2);
     run.model = dhk::mlkem_keygen(pset, run.draw.seeds[0].data(), run.draw.seeds[1].data(), &run.trace);
 
     // ek is the only output, and it is written once in full
