@@ -85,10 +85,11 @@ class CoefStream {
 class BoundaryProbes {
  public:
   explicit BoundaryProbes(const Signals& signals) : dma_in(1), xof_in(1), t_in(1) {
-    poly_scope =
-        unique(signals, {"i_dma_valid", "i_xof_valid", "o_out_valid", "o_out_coef", "o_pub_valid", "o_pub_coef"});
-    mkeccak_scope = unique(signals, {"i_seed", "o_key_low", "o_key_high", "o_rho_valid", "o_rho", "o_lane"});
-    keyslot_scope = unique(signals, {"o_s_valid", "o_s", "i_key_valid", "i_key", "o_key_mem_valid", "o_key_mem"});
+    poly_scope = signals.outermost_scope(
+        {"i_dma_valid", "i_xof_valid", "o_out_valid", "o_out_coef", "o_pub_valid", "o_pub_coef"});
+    mkeccak_scope = signals.outermost_scope({"i_seed", "o_key_low", "o_key_high", "o_rho_valid", "o_rho", "o_lane"});
+    keyslot_scope =
+        signals.outermost_scope({"o_s_valid", "o_s", "i_key_valid", "i_key", "o_key_mem_valid", "o_key_mem"});
 
     bind(dma_in, signals, poly_scope, "i_dma_valid", "i_dma_coef");
     bind(xof_in, signals, poly_scope, "i_xof_valid", "i_xof_coef");
@@ -163,25 +164,6 @@ class BoundaryProbes {
                    const char* coef) {
     stream.valid = signals.find(scope, valid);
     stream.coef = signals.find(scope, coef);
-  }
-
-  // A unit's own sub-blocks may repeat some of its port names, so the outermost match is taken.
-  static std::string unique(const Signals& signals, const std::vector<std::string>& ports) {
-    std::vector<std::string> scopes = signals.scopes_with(ports);
-    std::string best;
-    long best_depth = -1;
-    bool tie = false;
-    for (const auto& scope : scopes) {
-      long depth = long(std::count(scope.begin(), scope.end(), '.'));
-      if (best_depth < 0 || depth < best_depth) {
-        best = scope;
-        best_depth = depth;
-        tie = false;
-      } else if (depth == best_depth) {
-        tie = true;
-      }
-    }
-    return tie ? std::string() : best;
   }
 };
 

@@ -85,11 +85,8 @@ class EnableMeter {
   EnableMeter() : missing_(" every port, not probed") {}
 
   explicit EnableMeter(const Signals& signals) {
-    std::vector<std::string> scopes =
-        signals.scopes_with({"o_unit_en", "o_rand_alloc", "o_dma_cmd_valid", "i_dma_done", "o_ks_cmd", "i_ks_busy"});
-    std::sort(scopes.begin(), scopes.end(),
-              [](const std::string& a, const std::string& b) { return a.size() < b.size(); });
-    if (!scopes.empty()) scope_ = scopes.front();
+    scope_ = signals.outermost_scope(
+        {"o_unit_en", "o_rand_alloc", "o_dma_cmd_valid", "i_dma_done", "o_ks_cmd", "i_ks_busy"});
     for (const char* name : {"o_unit_en", "o_rand_alloc", "o_dma_cmd_valid", "o_dma_cmd", "i_dma_done",
                              "o_rng_cmd_valid", "o_rng_cmd", "i_rng_done", "o_ks_cmd_valid", "o_ks_cmd",
                              "i_ks_load_done", "i_ks_key_done", "i_ks_busy"}) {

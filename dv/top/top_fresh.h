@@ -130,14 +130,9 @@ class FreshBits {
   }
 
   void bind(const Signals& signals, Consumer consumer, const std::vector<std::string>& ports) {
-    // A unit's own sub-blocks may repeat some of its port names, so the outermost match is taken.
-    std::vector<std::string> scopes = signals.scopes_with(ports);
-    if (scopes.empty()) return;
-    std::string outermost = scopes.front();
-    for (const auto& scope : scopes) {
-      if (scope.size() < outermost.size()) outermost = scope;
-    }
-    inputs_[size_t(consumer)] = signals.find(outermost, "i_rand");
+    std::string scope = signals.outermost_scope(ports);
+    if (scope.empty()) return;
+    inputs_[size_t(consumer)] = signals.find(scope, "i_rand");
     const SignalRef& input = inputs_[size_t(consumer)];
     last_[size_t(consumer)].assign(input.data, input.data + input.bytes);
   }

@@ -48,7 +48,7 @@ class PolyBanks {
     cmd_valid_ = signals.find(poly_scope, "i_cmd_valid");
     cmd_ = signals.find(poly_scope, "i_cmd");
     for (const auto& ref : signals.all()) {
-      if (ref.name != "mem" || ref.scope.compare(0, poly_scope.size() + 1, poly_scope + ".") != 0) continue;
+      if (ref.name != "mem" || !under_scope(ref.scope, poly_scope)) continue;
       int engine = generate_index(ref.scope, "g_engine");
       int slot = generate_index(ref.scope, "g_slot");
       if (engine < 0 || engine >= ENGINES || slot < 0 || slot >= SLOTS || ref.bytes != 8 * WORDS) continue;

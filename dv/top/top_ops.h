@@ -29,20 +29,6 @@ inline const char* size_name(int pset) {
 
 inline const char* policy_name(uint32_t policy) { return policy == DHK_POLICY_KEYBUS ? "keybus" : "memory"; }
 
-// SCOPE LOOKUP
-inline std::string outermost_scope(const Signals& signals, const std::vector<std::string>& ports) {
-  std::string best;
-  for (const auto& scope : signals.scopes_with(ports)) {
-    if (best.empty() || scope.size() < best.size()) best = scope;
-  }
-  return best;
-}
-
-inline bool under_scope(const std::string& scope, const std::string& parent) {
-  return !parent.empty() && scope.size() > parent.size() && scope.compare(0, parent.size(), parent) == 0 &&
-         scope[parent.size()] == '.';
-}
-
 inline uint64_t element(const SignalRef& ref, size_t index, size_t element_bytes) {
   uint64_t out = 0;
   for (size_t b = 0; b < element_bytes && b < 8; ++b) out |= uint64_t(ref.data[index * element_bytes + b]) << (8 * b);
@@ -206,10 +192,10 @@ class KemProbes {
  public:
   explicit KemProbes(const Signals& signals)
       : cbd_in(3), xof_in(1), t_in(1), poly_out(3), poly_pub(1), ks_coef_sh(3), ks_coef(1) {
-    poly_scope = outermost_scope(signals, {"i_cbd_valid", "i_xof_valid", "o_out_valid", "o_pub_valid", "i_cmd"});
-    mkeccak_scope = outermost_scope(signals, {"i_seed", "o_key_low", "o_key_high", "o_rho_valid", "o_done"});
-    keyslot_scope = outermost_scope(signals, {"i_coef_sh_valid", "i_word_sh_valid", "i_key_valid", "o_key_mem"});
-    rng_scope = outermost_scope(signals, {"i_alloc", "o_seed_valid", "o_seed", "bits_loaded"});
+    poly_scope = signals.outermost_scope({"i_cbd_valid", "i_xof_valid", "o_out_valid", "o_pub_valid", "i_cmd"});
+    mkeccak_scope = signals.outermost_scope({"i_seed", "o_key_low", "o_key_high", "o_rho_valid", "o_done"});
+    keyslot_scope = signals.outermost_scope({"i_coef_sh_valid", "i_word_sh_valid", "i_key_valid", "o_key_mem"});
+    rng_scope = signals.outermost_scope({"i_alloc", "o_seed_valid", "o_seed", "bits_loaded"});
 
     bind(cbd_in, signals, poly_scope, "i_cbd_valid", "i_cbd_coef");
     bind(xof_in, signals, poly_scope, "i_xof_valid", "i_xof_coef");

@@ -79,6 +79,25 @@ class Signals {
     return out;
   }
 
+  // A unit's own sub-blocks may repeat some of its port names, so the match nearest the top is
+  // taken. Two matches at that depth give an empty scope, and the probes of the unit are not found.
+  std::string outermost_scope(const std::vector<std::string>& ports) const {
+    std::string best;
+    long best_depth = -1;
+    bool tie = false;
+    for (const auto& scope : scopes_with(ports)) {
+      long depth = long(std::count(scope.begin(), scope.end(), '.'));
+      if (best_depth < 0 || depth < best_depth) {
+        best = scope;
+        best_depth = depth;
+        tie = false;
+      } else if (depth == best_depth) {
+        tie = true;
+      }
+    }
+    return tie ? std::string() : best;
+  }
+
   SignalRef find(const std::string& scope, const std::string& name) const {
     for (const auto& ref : all_) {
       if (ref.scope == scope && ref.name == name) return ref;
@@ -89,6 +108,11 @@ class Signals {
  private:
   std::vector<SignalRef> all_;
 };
+
+inline bool under_scope(const std::string& scope, const std::string& parent) {
+  return !parent.empty() && scope.size() > parent.size() && scope.compare(0, parent.size(), parent) == 0 &&
+         scope[parent.size()] == '.';
+}
 
 // Counts bit changes of internal signals from one cycle to the next.
 class ToggleCounter {

@@ -10,25 +10,6 @@
 
 namespace top {
 
-// Outermost scope that holds every one of the ports, or empty when none or two at that depth.
-inline std::string unit_scope(const Signals& signals, const std::vector<std::string>& ports) {
-  std::vector<std::string> scopes = signals.scopes_with(ports);
-  std::string best;
-  long best_depth = -1;
-  bool tie = false;
-  for (const auto& scope : scopes) {
-    long depth = long(std::count(scope.begin(), scope.end(), '.'));
-    if (best_depth < 0 || depth < best_depth) {
-      best = scope;
-      best_depth = depth;
-      tie = false;
-    } else if (depth == best_depth) {
-      tie = true;
-    }
-  }
-  return tie ? std::string() : best;
-}
-
 inline uint64_t signal_bits(const SignalRef& ref, size_t lsb, size_t width) {
   uint64_t out = 0;
   for (size_t i = 0; i < width; ++i) {

@@ -62,26 +62,19 @@ struct JobRecord {
 // Hierarchical probes, each found by the ports that its unit document lists.
 struct Probes {
   explicit Probes(const Signals& signals)
-      : seq(outermost(signals, {"o_unit_en", "o_ring_hold", "o_rand_alloc", "o_sweep_busy", "i_job_valid"})),
+      : seq(signals.outermost_scope({"o_unit_en", "o_ring_hold", "o_rand_alloc", "o_sweep_busy", "i_job_valid"})),
         boundaries(signals),
         banks(signals, boundaries.poly_scope),
         lane(signals),
         fresh(signals, seq),
         enables(signals) {
-    host = outermost(signals, {"o_seq_clk_en", "o_dma_clk_en", "i_seq_dma_en", "o_desc_req_valid", "o_job_valid"});
-    rng = outermost(signals, {"i_alloc", "o_rand_mkeccak", "o_seed", "bits_loaded", "bits_generated"});
+    host = signals.outermost_scope({"o_seq_clk_en", "o_dma_clk_en", "i_seq_dma_en", "o_desc_req_valid", "o_job_valid"});
+    rng = signals.outermost_scope({"i_alloc", "o_rand_mkeccak", "o_seed", "bits_loaded", "bits_generated"});
     seq_en = signals.find(host, "o_seq_clk_en");
     dma_en = signals.find(host, "o_dma_clk_en");
     seq_dma_en = signals.find(host, "i_seq_dma_en");
     bits_loaded = signals.find(rng, "bits_loaded");
     bits_generated = signals.find(rng, "bits_generated");
-  }
-
-  static std::string outermost(const Signals& signals, const std::vector<std::string>& ports) {
-    std::vector<std::string> scopes = signals.scopes_with(ports);
-    std::sort(scopes.begin(), scopes.end(),
-              [](const std::string& a, const std::string& b) { return a.size() < b.size(); });
-    return scopes.empty() ? std::string() : scopes.front();
   }
 
   bool host_found() const { return seq_en.found() && dma_en.found() && seq_dma_en.found(); }

@@ -48,9 +48,9 @@ struct ShareSets {
 // Share streams at the ports that the unit documents list.
 struct ShareProbes {
   explicit ShareProbes(const Signals& signals) {
-    keyslot = unit_scope(signals, {"o_s_valid", "o_s", "i_key_valid", "i_key", "o_key_mem_valid", "o_key_mem"});
-    decode = unit_scope(signals, {"o_bit_valid", "o_bit", "o_msg_valid", "o_msg", "i_coef_valid", "i_coef"});
-    cbd = unit_scope(signals, {"i_lane_valid", "i_lane", "i_bit_valid", "o_coef_valid", "o_coef", "i_res"});
+    keyslot = signals.outermost_scope({"o_s_valid", "o_s", "i_key_valid", "i_key", "o_key_mem_valid", "o_key_mem"});
+    decode = signals.outermost_scope({"o_bit_valid", "o_bit", "o_msg_valid", "o_msg", "i_coef_valid", "i_coef"});
+    cbd = signals.outermost_scope({"i_lane_valid", "i_lane", "i_bit_valid", "o_coef_valid", "o_coef", "i_res"});
     s_valid = signals.find(keyslot, "o_s_valid");
     s = signals.find(keyslot, "o_s");
     msg_valid = signals.find(decode, "o_msg_valid");
