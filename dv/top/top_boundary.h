@@ -12,15 +12,6 @@
 
 namespace top {
 
-inline uint64_t field(const SignalRef& ref, size_t lsb, size_t width) {
-  uint64_t out = 0;
-  for (size_t i = 0; i < width; ++i) {
-    size_t bit = lsb + i;
-    if (bit / 8 < ref.bytes) out |= uint64_t(ref.data[bit / 8] >> (bit % 8) & 1) << i;
-  }
-  return out;
-}
-
 // XOR of the three 256-bit shares of a key_sh_t, share i in bits [256i+255:256i].
 inline Bytes recombine_key(const SignalRef& ref) {
   Bytes out(32, 0);

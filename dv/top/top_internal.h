@@ -103,6 +103,13 @@ class PolyBanks {
     return out;
   }
 
+  // Shares of a slot as they stand, recombined, with the engine words at or above q added to the count.
+  dhk::Poly recombined(int slot, long& range_errors) const {
+    Transform now = read(OP_NTT, slot);
+    range_errors += now.range_errors;
+    return now.sum;
+  }
+
   // A public multiplicand such as u-hat is held as the same copy in every engine.
   bool has_public(const dhk::Poly& poly, uint64_t op) const {
     for (const Transform& t : transforms) {

@@ -35,52 +35,6 @@ inline uint64_t element(const SignalRef& ref, size_t index, size_t element_bytes
   return out;
 }
 
-// POLYNOMIAL BANKS
-// Slot s of engine i is one 64 x 64 RAM, coefficient 4w + j in bits 16j to 16j + 11 of word w.
-class BankReader {
- public:
-  BankReader(const Signals& signals, const std::string& poly_scope) {
-    for (const auto& ref : signals.all()) {
-      if (ref.name != "mem" || !under_scope(ref.scope, poly_scope)) continue;
-      int engine = generate_index(ref.scope, "g_engine");
-      int slot = generate_index(ref.scope, "g_slot");
-      if (engine < 0 || engine >= SHARES || slot < 0 || slot >= SLOTS || ref.bytes != WORDS * 8) continue;
-      rams_[size_t(engine)][size_t(slot)] = ref;
-    }
-  }
-
-  static constexpr int SLOTS = 8;
-  static constexpr size_t WORDS = 64;
-
-  bool found() const {
-    for (const auto& engine : rams_) {
-      for (const auto& ram : engine) {
-        if (!ram.found()) return false;
-      }
-    }
-    return true;
-  }
-
-  // Sum of the three engine copies mod q. A share at or above q is counted.
-  dhk::Poly recombined(int slot, long& range_errors) const {
-    dhk::Poly out{};
-    for (size_t n = 0; n < size_t(dhk::N); ++n) {
-      int sum = 0;
-      for (int engine = 0; engine < SHARES; ++engine) {
-        uint64_t word = element(rams_[size_t(engine)][size_t(slot)], n / 4, 8);
-        int value = int(word >> (16 * (n % 4)) & 0xFFF);
-        if (value >= dhk::Q) ++range_errors;
-        sum += value;
-      }
-      out[n] = uint16_t(sum % dhk::Q);
-    }
-    return out;
-  }
-
- private:
-  std::array<std::array<SignalRef, SLOTS>, SHARES> rams_;
-};
-
 // KEYSLOT STORES
 // The s-hat banks (six 256 x 32 RAMs per domain, word {slot, poly, w}), the public RAM
 // (region r from word 384r) and the z flops (word32_t [3][4][8]).
@@ -222,7 +176,7 @@ class KemProbes {
     key_mem = signals.find(keyslot_scope, "o_key_mem");
     bits_loaded = signals.find(rng_scope, "bits_loaded");
     bits_generated = signals.find(rng_scope, "bits_generated");
-    banks.reset(new BankReader(signals, poly_scope));
+    banks.reset(new PolyBanks(signals, poly_scope));
   }
 
   std::string poly_scope, mkeccak_scope, keyslot_scope, rng_scope;
@@ -232,7 +186,7 @@ class KemProbes {
   SignalRef poly_cmd_valid, poly_cmd, mk_cmd_valid, mk_cmd, mk_done, seed, key_low, key_high, rho_valid, rho;
   SignalRef word_sh_valid, word_sh, key_in_valid, key_in, key_mem_valid, key_mem;
   SignalRef bits_loaded, bits_generated;
-  std::unique_ptr<BankReader> banks;
+  std::unique_ptr<PolyBanks> banks;
 
   // Per job
   std::vector<std::array<Bytes, SHARES>> g_seeds;  // i_seed of dhk_mkeccak at each MK_G, per share

@@ -109,6 +109,16 @@ class Signals {
   std::vector<SignalRef> all_;
 };
 
+// Bits lsb to lsb + width - 1 of a signal, zero past its end.
+inline uint64_t field(const SignalRef& ref, size_t lsb, size_t width) {
+  uint64_t out = 0;
+  for (size_t i = 0; i < width; ++i) {
+    size_t bit = lsb + i;
+    if (bit / 8 < ref.bytes) out |= uint64_t(ref.data[bit / 8] >> (bit % 8) & 1) << i;
+  }
+  return out;
+}
+
 inline bool under_scope(const std::string& scope, const std::string& parent) {
   return !parent.empty() && scope.size() > parent.size() && scope.compare(0, parent.size(), parent) == 0 &&
          scope[parent.size()] == '.';

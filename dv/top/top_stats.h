@@ -10,15 +10,6 @@
 
 namespace top {
 
-inline uint64_t signal_bits(const SignalRef& ref, size_t lsb, size_t width) {
-  uint64_t out = 0;
-  for (size_t i = 0; i < width; ++i) {
-    size_t bit = lsb + i;
-    if (bit / 8 < ref.bytes) out |= uint64_t(ref.data[bit / 8] >> (bit % 8) & 1) << i;
-  }
-  return out;
-}
-
 // CHI-SQUARE HISTOGRAM
 // Bin b has probability weight[b] / total under the uniform hypothesis.
 class Histogram {

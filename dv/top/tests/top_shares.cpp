@@ -87,7 +87,7 @@ struct ShareProbes {
     if (s_valid.value()) {
       int sum = 0;
       for (int share = 0; share < 3; ++share) {
-        uint16_t value = uint16_t(signal_bits(s, size_t(12 * share), 12));
+        uint16_t value = uint16_t(field(s, size_t(12 * share), 12));
         if (value >= dhk::Q) ++range_errors;
         s_shares[size_t(share)].push_back(value);
         sum += value;
@@ -98,7 +98,7 @@ struct ShareProbes {
     if (coef_valid.value()) {
       int sum = 0;
       for (int share = 0; share < 3; ++share) {
-        uint16_t value = uint16_t(signal_bits(coef, size_t(12 * share), 12));
+        uint16_t value = uint16_t(field(coef, size_t(12 * share), 12));
         if (value >= dhk::Q) ++range_errors;
         cbd_shares[size_t(share)].push_back(value);
         sum += value;
@@ -114,7 +114,7 @@ struct ShareProbes {
       std::array<Bytes, 3> shares;
       for (int share = 0; share < 3; ++share) {
         shares[size_t(share)].assign(32, 0);
-        for (size_t j = 0; j < 32; ++j) shares[size_t(share)][j] = uint8_t(signal_bits(msg, 256 * size_t(share) + 8 * j, 8));
+        for (size_t j = 0; j < 32; ++j) shares[size_t(share)][j] = uint8_t(field(msg, 256 * size_t(share) + 8 * j, 8));
       }
       messages.push_back(shares);
     }
