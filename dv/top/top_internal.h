@@ -1,7 +1,6 @@
 #pragma once
 
 #include <array>
-#include <cctype>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -11,17 +10,6 @@
 #include "top_probe.h"
 
 namespace top {
-
-// Index that follows a generate block name in a Verilator scope, as in g_engine[1] or
-// g_engine__BRA__1__KET__. Returns -1 when the block is not in the scope.
-inline int generate_index(const std::string& scope, const std::string& block) {
-  size_t at = scope.find(block);
-  if (at == std::string::npos) return -1;
-  at += block.size();
-  while (at < scope.size() && !std::isdigit(static_cast<unsigned char>(scope[at]))) ++at;
-  if (at >= scope.size()) return -1;
-  return std::stoi(scope.substr(at));
-}
 
 // POLY BANKS
 // The slot RAMs of the three dhk_poly engines, read when a transform has written its last word.

@@ -20,124 +20,12 @@
 
 namespace top {
 
-constexpr int KEYSLOTS = 4;
-
 inline const char* size_name(int pset) {
   static const char* names[] = {"512", "768", "1024"};
   return names[pset];
 }
 
 inline const char* policy_name(uint32_t policy) { return policy == DHK_POLICY_KEYBUS ? "keybus" : "memory"; }
-
-inline uint64_t element(const SignalRef& ref, size_t index, size_t element_bytes) {
-  uint64_t out = 0;
-  for (size_t b = 0; b < element_bytes && b < 8; ++b) out |= uint64_t(ref.data[index * element_bytes + b]) << (8 * b);
-  return out;
-}
-
-// KEYSLOT STORES
-// The s-hat banks (six 256 x 32 RAMs per domain, word {slot, poly, w}), the public RAM
-// (region r from word 384r) and the z flops (word32_t [3][4][8]).
-struct StoreSnapshot {
-  std::vector<std::vector<uint64_t>> secret;  // per RAM
-  std::vector<uint64_t> pub;
-  Bytes z;
-};
-
-class KeyslotStores {
- public:
-  static constexpr size_t SECRET_RAMS = 18;
-  static constexpr size_t SECRET_WORDS = 256;
-  static constexpr size_t SECRET_SLOT_WORDS = 64;
-  static constexpr size_t PUBLIC_WORDS = 2048;
-  static constexpr size_t REGION_WORDS = 384;
-  static constexpr size_t REGION_USED_WORDS = 360;  // t-hat 0 to 343, rho 344 to 351, H(ek) 352 to 359
-
-  KeyslotStores(const Signals& signals, const std::string& keyslot_scope) {
-    for (const auto& ref : signals.all()) {
-      if (!under_scope(ref.scope, keyslot_scope)) continue;
-      if (ref.name == "mem" && ref.bits == 32 && ref.bytes == SECRET_WORDS * 4) secret_.push_back(ref);
-      if (ref.name == "mem" && ref.bits == 39 && ref.bytes == PUBLIC_WORDS * 8) public_.push_back(ref);
-      if (ref.name == "z_r" && ref.bits == uint32_t(SHARES * KEYSLOTS * SEED_WORDS * 32)) z_.push_back(ref);
-    }
-  }
-
-  bool found() const { return secret_.size() == SECRET_RAMS && public_.size() == 1 && z_.size() == 1; }
-
-  std::string describe() const {
-    char text[96];
-    std::snprintf(text, sizeof text, "%zu s-hat RAMs, %zu public RAMs, %zu z registers", secret_.size(),
-                  public_.size(), z_.size());
-    return text;
-  }
-
-  StoreSnapshot take() const {
-    StoreSnapshot snap;
-    if (!found()) return snap;
-    for (const auto& ram : secret_) {
-      std::vector<uint64_t> words(SECRET_WORDS);
-      for (size_t w = 0; w < SECRET_WORDS; ++w) words[w] = element(ram, w, 4);
-      snap.secret.push_back(words);
-    }
-    snap.pub.resize(PUBLIC_WORDS);
-    for (size_t w = 0; w < PUBLIC_WORDS; ++w) snap.pub[w] = element(public_[0], w, 8) & ((uint64_t(1) << 39) - 1);
-    snap.z.assign(z_[0].data, z_[0].data + z_[0].bytes);
-    return snap;
-  }
-
-  // Words of one slot in a fixed order: s-hat, then t-hat, rho and H(ek), then z. The region
-  // words past H(ek) hold no part of a key, and are included only when asked for.
-  static std::vector<uint64_t> slot_words(const StoreSnapshot& snap, int slot, bool whole_region = true) {
-    std::vector<uint64_t> out;
-    for (const auto& ram : snap.secret) {
-      for (size_t w = 0; w < SECRET_SLOT_WORDS; ++w) out.push_back(ram[SECRET_SLOT_WORDS * size_t(slot) + w]);
-    }
-    size_t region_words = whole_region ? REGION_WORDS : REGION_USED_WORDS;
-    for (size_t w = 0; w < region_words; ++w) out.push_back(snap.pub[REGION_WORDS * size_t(slot) + w]);
-    for (int share = 0; share < SHARES; ++share) {
-      for (size_t w = 0; w < SEED_WORDS; ++w) {
-        size_t offset = ((size_t(share) * KEYSLOTS + size_t(slot)) * SEED_WORDS + w) * 4;
-        uint64_t word = 0;
-        for (size_t b = 0; b < 4; ++b) word |= uint64_t(snap.z[offset + b]) << (8 * b);
-        out.push_back(word);
-      }
-    }
-    return out;
-  }
-
-  // Key words of a slot that are not zero, counted per store.
-  struct Count {
-    size_t secret = 0, pub = 0, z = 0;
-    size_t total() const { return secret + pub + z; }
-  };
-
-  static Count nonzero(const StoreSnapshot& snap, int slot) {
-    std::vector<uint64_t> words = slot_words(snap, slot, false);
-    size_t secret_words = SECRET_RAMS * SECRET_SLOT_WORDS;
-    Count count;
-    for (size_t i = 0; i < words.size(); ++i) {
-      if (words[i] == 0) continue;
-      if (i < secret_words) {
-        ++count.secret;
-      } else if (i < secret_words + REGION_USED_WORDS) {
-        ++count.pub;
-      } else {
-        ++count.z;
-      }
-    }
-    return count;
-  }
-
-  // Region words past H(ek) that are not zero.
-  static size_t spare_nonzero(const StoreSnapshot& snap, int slot) {
-    size_t count = 0;
-    for (size_t w = REGION_USED_WORDS; w < REGION_WORDS; ++w) count += snap.pub[REGION_WORDS * size_t(slot) + w] != 0;
-    return count;
-  }
-
- private:
-  std::vector<SignalRef> secret_, public_, z_;
-};
 
 // UNIT BOUNDARIES OF KEYGEN AND ENCAPS
 // Found by the port names of the unit documents. Streams are recombined as they pass, and

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <algorithm>
+#include <cctype>
 #include <cstdint>
 #include <cstring>
 #include <map>
@@ -117,6 +118,17 @@ inline uint64_t field(const SignalRef& ref, size_t lsb, size_t width) {
     if (bit / 8 < ref.bytes) out |= uint64_t(ref.data[bit / 8] >> (bit % 8) & 1) << i;
   }
   return out;
+}
+
+// Index that follows a generate block name in a Verilator scope, as in g_engine[1] or
+// g_engine__BRA__1__KET__. Returns -1 when the block is not in the scope.
+inline int generate_index(const std::string& scope, const std::string& block) {
+  size_t at = scope.find(block);
+  if (at == std::string::npos) return -1;
+  at += block.size();
+  while (at < scope.size() && !std::isdigit(static_cast<unsigned char>(scope[at]))) ++at;
+  if (at >= scope.size()) return -1;
+  return std::stoi(scope.substr(at));
 }
 
 inline bool under_scope(const std::string& scope, const std::string& parent) {

@@ -1,3 +1,4 @@
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <string>
@@ -6,6 +7,7 @@
 #include "../top_bench.h"
 #include "../top_jobs.h"
 #include "../top_keys.h"
+#include "../top_keyslot.h"
 #include "../top_ops.h"
 #include "../top_probe.h"
 #include "../top_software.h"
@@ -33,16 +35,14 @@ class ZeroizeTest {
         sw(bench),
         jobs(bench, sw),
         signals(bench.context()),
-        probes(signals),
-        stores(signals, probes.keyslot_scope) {}
+        stores(signals) {}
 
   Bench bench;
   long& tb_checks;
   Software sw;
   Jobs jobs;
   Signals signals;
-  KemProbes probes;
-  KeyslotStores stores;
+  KeyslotImage stores;
   std::vector<SlotKey> slots;
   uint16_t tag = 0x3000;
 
@@ -52,8 +52,7 @@ class ZeroizeTest {
     bench.reset(16);
     sw.wait_sweep();
     sw.configure();
-    TB_CHECK(stores.found(), "keyslot stores not found under '%s': %s", probes.keyslot_scope.c_str(),
-             stores.describe().c_str());
+    TB_CHECK(stores.found(), "keyslot stores or slot flags not found under '%s'", stores.scope().c_str());
 
     slots = {{DHK_PSET_512, DHK_POLICY_MEMORY, model_key(DHK_PSET_512, 0x2E0)},
              {DHK_PSET_768, DHK_POLICY_KEYBUS, model_key(DHK_PSET_768, 0x2E1)},
@@ -93,19 +92,21 @@ class ZeroizeTest {
     return result;
   }
 
-  void check_others(const StoreSnapshot& before, const StoreSnapshot& after, int slot, const char* name) {
+  using Images = std::array<SlotImage, KEYSLOTS>;
+
+  void check_others(const Images& before, const Images& after, int slot, const char* name) {
     for (int other = 0; other < KEYSLOTS; ++other) {
       if (other == slot) continue;
-      TB_CHECK(KeyslotStores::slot_words(before, other) == KeyslotStores::slot_words(after, other),
-               "%s: storage words of slot %d changed", name, other);
+      TB_CHECK(before[size_t(other)].same_storage(after[size_t(other)]), "%s: storage words of slot %d changed", name,
+               other);
     }
   }
 
   // ZEROIZE of a slot that holds a key.
   void zeroize_valid(int slot, const std::string& what) {
     const char* name = what.c_str();
-    StoreSnapshot before = stores.take();
-    KeyslotStores::Count held = KeyslotStores::nonzero(before, slot);
+    Images before = stores.all();
+    SlotImage::Count held = before[size_t(slot)].nonzero();
     TB_CHECK(held.secret > 0 && held.pub > 0 && held.z > 0,
              "%s: slot %d holds %zu s-hat, %zu public and %zu z words that are not zero before ZEROIZE, so the "
              "store probes do not see the key",
@@ -120,12 +121,12 @@ class ZeroizeTest {
              "%s: ZEROIZE made %zu write bursts besides its record, %zu key-bus offers and took %ld entropy words",
              name, writes, offers, words);
 
-    StoreSnapshot after = stores.take();
-    KeyslotStores::Count left = KeyslotStores::nonzero(after, slot);
+    Images after = stores.all();
+    SlotImage::Count left = after[size_t(slot)].nonzero();
     TB_CHECK(left.total() == 0, "%s: %zu s-hat, %zu public and %zu z words of slot %d are not zero", name,
              left.secret, left.pub, left.z, slot);
     std::printf("%s: %zu of the 24 spare words past H(ek) in region %d are not zero\n", name,
-                KeyslotStores::spare_nonzero(after, slot), slot);
+                after[size_t(slot)].spare_nonzero(), slot);
     check_others(before, after, slot, name);
 
     uint32_t status = sw.status();
@@ -163,7 +164,7 @@ class ZeroizeTest {
 
   void zeroize_empty(int slot, const std::string& what) {
     const char* name = what.c_str();
-    StoreSnapshot before = stores.take();
+    Images before = stores.all();
     uint32_t status_before = sw.status();
     TB_CHECK((DHK_FIELD(status_before, STATUS_SLOT_VALID) >> slot & 1u) == 0, "%s: slot %d is not empty", name, slot);
     size_t writes = 0, offers = 0;
@@ -172,8 +173,8 @@ class ZeroizeTest {
     TB_CHECK(writes == 0 && offers == 0 && words == 0,
              "%s: ZEROIZE made %zu write bursts besides its record, %zu key-bus offers and took %ld entropy words",
              name, writes, offers, words);
-    StoreSnapshot after = stores.take();
-    TB_CHECK(KeyslotStores::nonzero(after, slot).total() == 0, "%s: words of the empty slot are not zero", name);
+    Images after = stores.all();
+    TB_CHECK(after[size_t(slot)].nonzero().total() == 0, "%s: words of the empty slot are not zero", name);
     check_others(before, after, slot, name);
     TB_CHECK(sw.status() == status_before, "%s: STATUS changed from 0x%08x to 0x%08x", name, status_before,
              sw.status());
