@@ -59,9 +59,7 @@ class RandomRun {
   Software sw;
 
   int run() {
-    bench.ticks(3);
-    bench.reset(16);
-    sw.wait_sweep();
+    sw.power_up();
     sw.desc_base = DESC_RING;
     sw.comp_base = COMP_RING;
     entropy_base_ = long(bench.entropy->taken().size());

@@ -174,6 +174,19 @@ class Software {
     return bench_.cycle - start;
   }
 
+  // POWER-UP
+  // Returns the cycles from the end of reset to the end of the sweep.
+  uint64_t power_up() {
+    bench_.ticks(3);
+    bench_.reset(16);
+    return wait_sweep();
+  }
+
+  void power_up_and_configure() {
+    power_up();
+    configure();
+  }
+
  private:
   Bench& bench_;
 };

@@ -292,9 +292,7 @@ TOP_TEST(top_decaps) {
 
   // RESET AND SWEEP
   bench.begin_case("sweep");
-  bench.ticks(3);
-  bench.reset(16);
-  uint64_t sweep_cycles = sw.wait_sweep();
+  uint64_t sweep_cycles = sw.power_up();
   std::printf("sweep: STATUS.SWEEP fell %lu cycles after reset, register polling included\n",
               (unsigned long)sweep_cycles);
   TB_CHECK(sweep_cycles <= SWEEP_LIMIT + 8, "sweep took %lu cycles", (unsigned long)sweep_cycles);

@@ -68,9 +68,7 @@ TOP_TEST(top_enables) {
 
   // RESET AND SWEEP
   bench.begin_case("sweep");
-  bench.ticks(3);
-  bench.reset(16);
-  sw.wait_sweep();
+  sw.power_up();
   TB_CHECK(bench.read(DHK_REG_ID) == DHK_ID_VALUE, "ID register");
   sw.configure();
 

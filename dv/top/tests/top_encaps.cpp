@@ -50,10 +50,7 @@ class EncapsTest {
   uint32_t buffer = 0;
 
   void start() {
-    bench.ticks(3);
-    bench.reset(16);
-    sw.wait_sweep();
-    sw.configure();
+    sw.power_up_and_configure();
     TB_CHECK(probes.found(), "unit ports not found by their documented names: %s", probes.describe().c_str());
   }
 

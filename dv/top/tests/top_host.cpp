@@ -41,10 +41,7 @@ class HostTest {
   uint32_t key_index = 0;
 
   void start() {
-    bench.ticks(3);
-    bench.reset(16);
-    sw.wait_sweep();
-    sw.configure();
+    sw.power_up_and_configure();
   }
 
   void import_all() {

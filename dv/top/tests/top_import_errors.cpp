@@ -53,10 +53,7 @@ TOP_TEST(top_import_errors) {
   bench.mem->config().valid_percent = 70;
   bench.entropy->valid_percent = 80;
 
-  bench.ticks(3);
-  bench.reset(16);
-  sw.wait_sweep();
-  sw.configure();
+  sw.power_up_and_configure();
 
   ModelKey key_a = model_key(1, 0xA11CE);
   ModelKey key_b = model_key(1, 0xB0B);

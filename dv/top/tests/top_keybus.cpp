@@ -52,10 +52,7 @@ class KeyBusTest {
   ModelKey key_memory;
 
   void start() {
-    bench.ticks(3);
-    bench.reset(16);
-    sw.wait_sweep();
-    sw.configure();
+    sw.power_up_and_configure();
     jobs.import_ok(PSET, 0, key_bus.pair.dk, DHK_POLICY_KEYBUS);
     jobs.import_ok(PSET, 1, key_memory.pair.dk, DHK_POLICY_MEMORY);
     uint32_t status = sw.status();

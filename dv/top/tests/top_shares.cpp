@@ -188,10 +188,7 @@ TOP_TEST(top_shares) {
   tb::begin_case("top_shares", "import");
   TB_CHECK(probes.found(), "share probes not found (keyslot '%s', decode '%s', cbd '%s')", probes.keyslot.c_str(),
            probes.decode.c_str(), probes.cbd.c_str());
-  bench.ticks(3);
-  bench.reset(16);
-  sw.wait_sweep();
-  sw.configure();
+  sw.power_up_and_configure();
   bench.keybus->mode = KeyBusSink::Mode::ALWAYS;
   jobs.import_ok(PSET, 0, dk, DHK_POLICY_KEYBUS);
   uint32_t status = sw.status();

@@ -48,10 +48,7 @@ class ZeroizeTest {
 
   // Three imported keys of every size and policy, and one generated key.
   void start() {
-    bench.ticks(3);
-    bench.reset(16);
-    sw.wait_sweep();
-    sw.configure();
+    sw.power_up_and_configure();
     TB_CHECK(stores.found(), "keyslot stores or slot flags not found under '%s'", stores.scope().c_str());
 
     slots = {{DHK_PSET_512, DHK_POLICY_MEMORY, model_key(DHK_PSET_512, 0x2E0)},
