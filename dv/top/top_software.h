@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <vector>
 
 #include "top_bench.h"
@@ -175,15 +176,16 @@ class Software {
   }
 
   // POWER-UP
-  // Returns the cycles from the end of reset to the end of the sweep.
-  uint64_t power_up() {
+  // Returns the cycles from the end of reset to the end of the sweep. after_reset runs in between.
+  uint64_t power_up(const std::function<void()>& after_reset = nullptr) {
     bench_.ticks(3);
     bench_.reset(16);
+    if (after_reset) after_reset();
     return wait_sweep();
   }
 
-  void power_up_and_configure() {
-    power_up();
+  void power_up_and_configure(const std::function<void()>& after_reset = nullptr) {
+    power_up(after_reset);
     configure();
   }
 

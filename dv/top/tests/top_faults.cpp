@@ -143,11 +143,7 @@ class FaultTest {
   uint64_t lite_latency = 0;
 
   void start() {
-    bench.ticks(3);
-    bench.reset(16);
-    ports.reset();
-    sw.wait_sweep();
-    sw.configure();
+    sw.power_up_and_configure([this] { ports.reset(); });
     uint64_t issued = bench.cycle;
     bench.write_ok(DHK_REG_IRQ_ENABLE, DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK | DHK_IRQ_FATAL_MASK);
     lite_latency = bench.write_accept_cycle - issued;

@@ -84,11 +84,7 @@ class ResetTest {
 
   void start() {
     TB_CHECK(stores.found(), "keyslot stores not found among the public signals");
-    bench.ticks(3);
-    bench.reset(16);
-    ports.reset();
-    sw.wait_sweep();
-    sw.configure();
+    sw.power_up_and_configure([this] { ports.reset(); });
   }
 
   void restore_keys() {
