@@ -1,6 +1,7 @@
 #pragma once
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <set>
 #include <string>
@@ -38,6 +39,9 @@ class CoefStream {
   SignalRef coef;
   std::vector<dhk::Poly> polys;
   long share_range_errors = 0;
+  bool keep_shares = false;                     // fill the two lists below
+  std::array<std::vector<uint16_t>, 3> shares;  // every share, in stream order
+  std::vector<uint16_t> values;                 // every recombined coefficient
 
   bool found() const { return valid.found() && coef.found(); }
 
@@ -45,6 +49,8 @@ class CoefStream {
     polys.clear();
     filled_ = 0;
     share_range_errors = 0;
+    for (auto& list : shares) list.clear();
+    values.clear();
   }
 
   void step() {
@@ -53,8 +59,10 @@ class CoefStream {
     for (int share = 0; share < shares_; ++share) {
       int value = int(field(coef, size_t(12 * share), 12));
       if (value >= dhk::Q) ++share_range_errors;
+      if (keep_shares) shares[size_t(share)].push_back(uint16_t(value));
       sum += value;
     }
+    if (keep_shares) values.push_back(uint16_t(sum % dhk::Q));
     current_[size_t(filled_++)] = uint16_t(sum % dhk::Q);
     if (filled_ == dhk::N) {
       polys.push_back(current_);

@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "../top_bench.h"
+#include "../top_boundary.h"
 #include "../top_jobs.h"
 #include "../top_keys.h"
 #include "../top_probe.h"
@@ -51,65 +52,37 @@ struct ShareProbes {
     keyslot = signals.outermost_scope({"o_s_valid", "o_s", "i_key_valid", "i_key", "o_key_mem_valid", "o_key_mem"});
     decode = signals.outermost_scope({"o_bit_valid", "o_bit", "o_msg_valid", "o_msg", "i_coef_valid", "i_coef"});
     cbd = signals.outermost_scope({"i_lane_valid", "i_lane", "i_bit_valid", "o_coef_valid", "o_coef", "i_res"});
-    s_valid = signals.find(keyslot, "o_s_valid");
-    s = signals.find(keyslot, "o_s");
+    secret.valid = signals.find(keyslot, "o_s_valid");
+    secret.coef = signals.find(keyslot, "o_s");
+    secret.keep_shares = true;
+    noise.valid = signals.find(cbd, "o_coef_valid");
+    noise.coef = signals.find(cbd, "o_coef");
+    noise.keep_shares = true;
     msg_valid = signals.find(decode, "o_msg_valid");
     msg = signals.find(decode, "o_msg");
-    coef_valid = signals.find(cbd, "o_coef_valid");
-    coef = signals.find(cbd, "o_coef");
   }
 
-  bool found() const {
-    return s_valid.found() && s.found() && msg_valid.found() && msg.found() && coef_valid.found() && coef.found();
-  }
+  bool found() const { return secret.found() && noise.found() && msg_valid.found() && msg.found(); }
 
   std::string keyslot, decode, cbd;
-  SignalRef s_valid, s, msg_valid, msg, coef_valid, coef;
+  SignalRef msg_valid, msg;
 
   // One job's worth of shares
-  std::array<std::vector<uint16_t>, 3> s_shares, cbd_shares;
-  std::vector<uint16_t> s_values;
-  std::vector<dhk::Poly> cbd_polys;
+  CoefStream secret;  // s-hat from dhk_keyslot
+  CoefStream noise;   // dhk_cbd output
   std::vector<std::array<Bytes, 3>> messages;
-  long range_errors = 0;
+
+  long range_errors() const { return secret.share_range_errors + noise.share_range_errors; }
 
   void clear() {
-    for (auto& v : s_shares) v.clear();
-    for (auto& v : cbd_shares) v.clear();
-    s_values.clear();
-    cbd_polys.clear();
+    secret.clear();
+    noise.clear();
     messages.clear();
-    range_errors = 0;
-    filled_ = 0;
   }
 
   void step() {
-    if (s_valid.value()) {
-      int sum = 0;
-      for (int share = 0; share < 3; ++share) {
-        uint16_t value = uint16_t(field(s, size_t(12 * share), 12));
-        if (value >= dhk::Q) ++range_errors;
-        s_shares[size_t(share)].push_back(value);
-        sum += value;
-      }
-      s_values.push_back(uint16_t(sum % dhk::Q));
-    }
-
-    if (coef_valid.value()) {
-      int sum = 0;
-      for (int share = 0; share < 3; ++share) {
-        uint16_t value = uint16_t(field(coef, size_t(12 * share), 12));
-        if (value >= dhk::Q) ++range_errors;
-        cbd_shares[size_t(share)].push_back(value);
-        sum += value;
-      }
-      current_[size_t(filled_++)] = uint16_t(sum % dhk::Q);
-      if (filled_ == dhk::N) {
-        cbd_polys.push_back(current_);
-        filled_ = 0;
-      }
-    }
-
+    secret.step();
+    noise.step();
     if (msg_valid.value()) {
       std::array<Bytes, 3> shares;
       for (int share = 0; share < 3; ++share) {
@@ -119,10 +92,6 @@ struct ShareProbes {
       messages.push_back(shares);
     }
   }
-
- private:
-  dhk::Poly current_{};
-  int filled_ = 0;
 };
 
 Bytes xor3(const std::array<Bytes, 3>& shares) {
@@ -215,18 +184,18 @@ TOP_TEST(top_shares) {
     TB_CHECK(ok, "DECAPS %d: status %s", job, status_name(result.record.status));
 
     // Recombined values against the model, so the samples are of the right secret
-    TB_CHECK(probes.range_errors == 0, "DECAPS %d: %ld shares at or above q", job, probes.range_errors);
-    TB_CHECK(probes.s_values.size() == size_t(256 * k), "DECAPS %d: %zu s-hat coefficients on o_s, expected %d", job,
-             probes.s_values.size(), 256 * k);
-    for (uint16_t value : probes.s_values) value_errors += value != S_VALUE;
+    TB_CHECK(probes.range_errors() == 0, "DECAPS %d: %ld shares at or above q", job, probes.range_errors());
+    TB_CHECK(probes.secret.values.size() == size_t(256 * k), "DECAPS %d: %zu s-hat coefficients on o_s, expected %d", job,
+             probes.secret.values.size(), 256 * k);
+    for (uint16_t value : probes.secret.values) value_errors += value != S_VALUE;
     TB_CHECK(probes.messages.size() == 1 && xor3(probes.messages.front()) == trace.m_prime,
              "DECAPS %d: %zu messages from dhk_decode, or m' differs from the model", job, probes.messages.size());
-    TB_CHECK(probes.cbd_polys.size() == size_t(2 * k + 2), "DECAPS %d: %zu polynomials from dhk_cbd, expected %d", job,
-             probes.cbd_polys.size(), 2 * k + 2);
-    bool cbd_match = contains(probes.cbd_polys, trace.e2) && contains(probes.cbd_polys, message);
+    TB_CHECK(probes.noise.polys.size() == size_t(2 * k + 2), "DECAPS %d: %zu polynomials from dhk_cbd, expected %d", job,
+             probes.noise.polys.size(), 2 * k + 2);
+    bool cbd_match = contains(probes.noise.polys, trace.e2) && contains(probes.noise.polys, message);
     for (int j = 0; j < k; ++j) {
-      cbd_match = cbd_match && contains(probes.cbd_polys, trace.r_vec[size_t(j)]) &&
-                  contains(probes.cbd_polys, trace.e1[size_t(j)]);
+      cbd_match = cbd_match && contains(probes.noise.polys, trace.r_vec[size_t(j)]) &&
+                  contains(probes.noise.polys, trace.e1[size_t(j)]);
     }
     TB_CHECK(cbd_match, "DECAPS %d: r, e1, e2 or Decompress_1(m') missing from dhk_cbd o_coef", job);
     const auto& offers = bench.keybus->offers();
@@ -236,8 +205,8 @@ TOP_TEST(top_shares) {
 
     // Samples
     for (int share = 0; share < 3; ++share) {
-      for (uint16_t value : probes.s_shares[size_t(share)]) sets.s_hat[size_t(share)].add(value);
-      for (uint16_t value : probes.cbd_shares[size_t(share)]) sets.cbd[size_t(share)].add(value);
+      for (uint16_t value : probes.secret.shares[size_t(share)]) sets.s_hat[size_t(share)].add(value);
+      for (uint16_t value : probes.noise.shares[size_t(share)]) sets.cbd[size_t(share)].add(value);
       if (probes.messages.size() == 1) sets.message[size_t(share)].add_nibbles(probes.messages.front()[size_t(share)]);
       if (offered) sets.key[size_t(share)].add_nibbles(offers.back().shares[size_t(share)]);
     }
