@@ -184,13 +184,13 @@ class FaultTest {
         d.in_addr = DK_AREA + 0x40000;
         job.in_size = uint32_t(job.dk.size());
         bench.mem->write_bytes(d.in_addr, job.dk);
-        job.entropy_words = 10;
+        job.entropy_words = long(RESEED_WORDS);
         break;
       case Op::KEYGEN:
         d.out_addr = OUT_AREA + 0x40000;
         job.out_size = uint32_t(p.ek_bytes);
         bench.mem->write_bytes(d.out_addr, Bytes(job.out_size, 0xA5));
-        job.entropy_words = 60;
+        job.entropy_words = long(seed_job_words(2));
         break;
       case Op::ENCAPS:
         d.in_addr = DK_AREA + 0x50000;
@@ -202,7 +202,7 @@ class FaultTest {
         job.k_in_memory = !c.keybus;
         bench.mem->write_bytes(d.in_addr, job.peer_ek);
         bench.mem->write_bytes(d.out_addr, Bytes(job.out_size, 0xA5));
-        job.entropy_words = 36;
+        job.entropy_words = long(seed_job_words(1));
         break;
       case Op::DECAPS: {
         const ModelKey& key = home[size_t(target_slot(c))];
@@ -215,7 +215,7 @@ class FaultTest {
         job.in_size = uint32_t(job.c.size());
         job.k_in_memory = !c.keybus;
         bench.mem->write_bytes(d.in_addr, job.c);
-        job.entropy_words = 10;
+        job.entropy_words = long(RESEED_WORDS);
         break;
       }
       case Op::ZEROIZE:

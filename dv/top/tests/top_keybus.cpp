@@ -3,6 +3,7 @@
 #include <vector>
 
 #include "../top_bench.h"
+#include "../top_entropy.h"
 #include "../top_jobs.h"
 #include "../top_keys.h"
 #include "../top_software.h"
@@ -17,24 +18,6 @@ constexpr uint64_t JOB_LIMIT = 80000;
 constexpr uint32_t SHORT_TIMEOUT = 300;
 
 using Mode = KeyBusSink::Mode;
-
-// Seeds of a KEYGEN or ENCAPS from the words the entropy port gave, in the order of the
-// interface specification: ten reseed words, then each share group with one word discarded
-// between groups. Each seed is the XOR of its three shares.
-std::vector<Bytes> seeds_from_words(const std::vector<uint32_t>& words, size_t first, int seeds) {
-  std::vector<Bytes> out(size_t(seeds), Bytes(32, 0));
-  size_t group_words = size_t(8 * seeds);
-  for (int share = 0; share < 3; ++share) {
-    size_t group = first + 10 + size_t(share) * (group_words + 1);
-    for (int seed = 0; seed < seeds; ++seed) {
-      for (int j = 0; j < 8; ++j) {
-        uint32_t word = group + size_t(seed * 8 + j) < words.size() ? words[group + size_t(seed * 8 + j)] : 0;
-        for (int b = 0; b < 4; ++b) out[size_t(seed)][size_t(4 * j + b)] ^= uint8_t(word >> (8 * b));
-      }
-    }
-  }
-  return out;
-}
 
 class KeyBusTest {
  public:
@@ -190,8 +173,8 @@ class KeyBusTest {
     JobResult result = sw.run(desc, JOB_LIMIT);
     TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "ENCAPS: status %s",
              status_name(result.record.status));
-    TB_CHECK(result.entropy_words == 36, "ENCAPS took %ld entropy words", result.entropy_words);
-    Bytes m = seeds_from_words(bench.entropy->taken(), words_before, 1)[0];
+    TB_CHECK(result.entropy_words == long(seed_job_words(1)), "ENCAPS took %ld entropy words", result.entropy_words);
+    Bytes m = draw_seeds(bench.entropy->taken(), words_before, 1).seeds[0];
     dhk::EncapsResult expected = dhk::mlkem_encaps(PSET, key_memory.pair.ek, m.data());
     Bytes c = bench.mem->read_bytes(desc.out_addr, expected.c.size());
     TB_CHECK(c == expected.c, "ENCAPS: c differs from the model");
@@ -218,8 +201,8 @@ class KeyBusTest {
     JobResult result = sw.run(desc, JOB_LIMIT);
     TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "KEYGEN: status %s",
              status_name(result.record.status));
-    TB_CHECK(result.entropy_words == 60, "KEYGEN took %ld entropy words", result.entropy_words);
-    std::vector<Bytes> seeds = seeds_from_words(bench.entropy->taken(), words_before, 2);
+    TB_CHECK(result.entropy_words == long(seed_job_words(2)), "KEYGEN took %ld entropy words", result.entropy_words);
+    std::vector<Bytes> seeds = draw_seeds(bench.entropy->taken(), words_before, 2).seeds;
     dhk::KeyPair expected = dhk::mlkem_keygen(PSET, seeds[0].data(), seeds[1].data());
     Bytes ek = bench.mem->read_bytes(desc.out_addr, expected.ek.size());
     TB_CHECK(ek == expected.ek, "KEYGEN: ek differs from the model");

@@ -21,7 +21,7 @@ constexpr uint32_t EK_OUT = 0x00400000;
 constexpr uint32_t C_ADDR = 0x00200000;
 constexpr uint32_t K_ADDR = 0x00300000;
 
-struct SlotKey {
+struct HeldKey {
   int pset;
   uint32_t policy;
   ModelKey key;
@@ -43,7 +43,7 @@ class ZeroizeTest {
   Jobs jobs;
   Signals signals;
   KeyslotImage stores;
-  std::vector<SlotKey> slots;
+  std::vector<HeldKey> slots;
   uint16_t tag = 0x3000;
 
   // Three imported keys of every size and policy, and one generated key.
@@ -141,7 +141,7 @@ class ZeroizeTest {
 
   // DECAPS on the cleared slot ends with SLOT_EMPTY, and K goes nowhere.
   void decaps_empty(int slot, const std::string& what) {
-    const SlotKey& held = slots[size_t(slot)];
+    const HeldKey& held = slots[size_t(slot)];
     Bytes c(dhk::params(held.pset).ct_bytes, 0x5C);
     if (!held.key.pair.ek.empty()) {
       Bytes m(32, uint8_t(slot));
@@ -179,7 +179,7 @@ class ZeroizeTest {
 
   // A slot next to the cleared ones still decapsulates to the model's K.
   void decaps_kept(int slot, const std::string& what) {
-    const SlotKey& held = slots[size_t(slot)];
+    const HeldKey& held = slots[size_t(slot)];
     Bytes m(32, 0x77);
     dhk::EncapsResult encapsulated = dhk::mlkem_encaps(held.pset, held.key.pair.ek, m.data());
     Delivery delivery;
