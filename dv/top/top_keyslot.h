@@ -26,7 +26,6 @@ constexpr int PUBLIC_REGION_WORDS = 360;  // t-hat, rho and H(ek)
 constexpr int PUBLIC_WORDS = 2048;
 constexpr int PUBLIC_BITS = 39;
 constexpr int Z_WORDS = 8;
-constexpr uint16_t Q = 3329;
 
 struct SlotImage {
   // Raw share words, by domain, word and macro
@@ -59,7 +58,7 @@ struct SlotImage {
   uint16_t s_hat(int j, int i) const {
     uint32_t sum = 0;
     for (int d = 0; d < 3; ++d) sum += share(d, j, i);
-    return uint16_t(sum % Q);
+    return uint16_t(sum % dhk::Q);
   }
 
   uint16_t share(int d, int j, int i) const {
@@ -215,7 +214,7 @@ inline std::string slot_matches_key(const SlotImage& image, const ModelKey& key)
         return text;
       }
       for (int d = 0; d < 3; ++d) {
-        if (image.share(d, j, i) >= Q) {
+        if (image.share(d, j, i) >= dhk::Q) {
           std::snprintf(text, sizeof text, "share %d of s-hat[%d][%d] is %u, not below q", d, j, i,
                         image.share(d, j, i));
           return text;
