@@ -7,9 +7,10 @@
 #include <vector>
 
 #include "../top_bench.h"
-#include "../top_faults.h"
 #include "../top_jobs.h"
 #include "../top_keys.h"
+#include "../top_keyslot.h"
+#include "../top_ports.h"
 #include "../top_probe.h"
 #include "../top_software.h"
 

@@ -6,11 +6,6 @@
 #include <vector>
 
 #include "top_bench.h"
-#include "top_entropy.h"
-#include "top_keys.h"
-#include "top_keyslot.h"
-#include "top_probe.h"
-#include "top_software.h"
 
 namespace top {
 
