@@ -37,23 +37,6 @@ struct SlotImage {
   uint32_t pset = 0;
   uint32_t policy = 0;
 
-  bool all_zero() const {
-    for (const auto& domain : secret) {
-      for (uint32_t word : domain) {
-        if (word) return false;
-      }
-    }
-    for (uint64_t word : public_words) {
-      if (word) return false;
-    }
-    for (const auto& domain : z) {
-      for (uint32_t word : domain) {
-        if (word) return false;
-      }
-    }
-    return true;
-  }
-
   // s-hat coefficient i of polynomial j, from the sum of the shares mod q.
   uint16_t s_hat(int j, int i) const {
     uint32_t sum = 0;
@@ -86,6 +69,7 @@ struct SlotImage {
     return count;
   }
 
+  bool all_zero() const { return nonzero().total() == 0; }
   size_t spare_nonzero() const { return nonzero_words(spare_words); }
 
   // Every stored word, spare region words included, is the same.
