@@ -1,6 +1,7 @@
 #pragma once
 
 #include <algorithm>
+#include <array>
 #include <cstdint>
 #include <set>
 #include <string>
@@ -11,15 +12,6 @@
 #include "top_probe.h"
 
 namespace top {
-
-inline uint64_t field(const SignalRef& ref, size_t lsb, size_t width) {
-  uint64_t out = 0;
-  for (size_t i = 0; i < width; ++i) {
-    size_t bit = lsb + i;
-    if (bit / 8 < ref.bytes) out |= uint64_t(ref.data[bit / 8] >> (bit % 8) & 1) << i;
-  }
-  return out;
-}
 
 // XOR of the three 256-bit shares of a key_sh_t, share i in bits [256i+255:256i].
 inline Bytes recombine_key(const SignalRef& ref) {
@@ -47,6 +39,9 @@ class CoefStream {
   SignalRef coef;
   std::vector<dhk::Poly> polys;
   long share_range_errors = 0;
+  bool keep_shares = false;                     // fill the two lists below
+  std::array<std::vector<uint16_t>, 3> shares;  // every share, in stream order
+  std::vector<uint16_t> values;                 // every recombined coefficient
 
   bool found() const { return valid.found() && coef.found(); }
 
@@ -54,6 +49,8 @@ class CoefStream {
     polys.clear();
     filled_ = 0;
     share_range_errors = 0;
+    for (auto& list : shares) list.clear();
+    values.clear();
   }
 
   void step() {
@@ -62,8 +59,10 @@ class CoefStream {
     for (int share = 0; share < shares_; ++share) {
       int value = int(field(coef, size_t(12 * share), 12));
       if (value >= dhk::Q) ++share_range_errors;
+      if (keep_shares) shares[size_t(share)].push_back(uint16_t(value));
       sum += value;
     }
+    if (keep_shares) values.push_back(uint16_t(sum % dhk::Q));
     current_[size_t(filled_++)] = uint16_t(sum % dhk::Q);
     if (filled_ == dhk::N) {
       polys.push_back(current_);
@@ -85,10 +84,11 @@ class CoefStream {
 class BoundaryProbes {
  public:
   explicit BoundaryProbes(const Signals& signals) : dma_in(1), xof_in(1), t_in(1) {
-    poly_scope =
-        unique(signals, {"i_dma_valid", "i_xof_valid", "o_out_valid", "o_out_coef", "o_pub_valid", "o_pub_coef"});
-    mkeccak_scope = unique(signals, {"i_seed", "o_key_low", "o_key_high", "o_rho_valid", "o_rho", "o_lane"});
-    keyslot_scope = unique(signals, {"o_s_valid", "o_s", "i_key_valid", "i_key", "o_key_mem_valid", "o_key_mem"});
+    poly_scope = signals.outermost_scope(
+        {"i_dma_valid", "i_xof_valid", "o_out_valid", "o_out_coef", "o_pub_valid", "o_pub_coef"});
+    mkeccak_scope = signals.outermost_scope({"i_seed", "o_key_low", "o_key_high", "o_rho_valid", "o_rho", "o_lane"});
+    keyslot_scope =
+        signals.outermost_scope({"o_s_valid", "o_s", "i_key_valid", "i_key", "o_key_mem_valid", "o_key_mem"});
 
     bind(dma_in, signals, poly_scope, "i_dma_valid", "i_dma_coef");
     bind(xof_in, signals, poly_scope, "i_xof_valid", "i_xof_coef");
@@ -163,25 +163,6 @@ class BoundaryProbes {
                    const char* coef) {
     stream.valid = signals.find(scope, valid);
     stream.coef = signals.find(scope, coef);
-  }
-
-  // A unit's own sub-blocks may repeat some of its port names, so the outermost match is taken.
-  static std::string unique(const Signals& signals, const std::vector<std::string>& ports) {
-    std::vector<std::string> scopes = signals.scopes_with(ports);
-    std::string best;
-    long best_depth = -1;
-    bool tie = false;
-    for (const auto& scope : scopes) {
-      long depth = long(std::count(scope.begin(), scope.end(), '.'));
-      if (best_depth < 0 || depth < best_depth) {
-        best = scope;
-        best_depth = depth;
-        tie = false;
-      } else if (depth == best_depth) {
-        tie = true;
-      }
-    }
-    return tie ? std::string() : best;
   }
 };
 

@@ -1,7 +1,6 @@
 #pragma once
 
 #include <array>
-#include <cctype>
 #include <cstdint>
 #include <string>
 #include <vector>
@@ -11,17 +10,6 @@
 #include "top_probe.h"
 
 namespace top {
-
-// Index that follows a generate block name in a Verilator scope, as in g_engine[1] or
-// g_engine__BRA__1__KET__. Returns -1 when the block is not in the scope.
-inline int generate_index(const std::string& scope, const std::string& block) {
-  size_t at = scope.find(block);
-  if (at == std::string::npos) return -1;
-  at += block.size();
-  while (at < scope.size() && !std::isdigit(static_cast<unsigned char>(scope[at]))) ++at;
-  if (at >= scope.size()) return -1;
-  return std::stoi(scope.substr(at));
-}
 
 // POLY BANKS
 // The slot RAMs of the three dhk_poly engines, read when a transform has written its last word.
@@ -48,7 +36,7 @@ class PolyBanks {
     cmd_valid_ = signals.find(poly_scope, "i_cmd_valid");
     cmd_ = signals.find(poly_scope, "i_cmd");
     for (const auto& ref : signals.all()) {
-      if (ref.name != "mem" || ref.scope.compare(0, poly_scope.size() + 1, poly_scope + ".") != 0) continue;
+      if (ref.name != "mem" || !under_scope(ref.scope, poly_scope)) continue;
       int engine = generate_index(ref.scope, "g_engine");
       int slot = generate_index(ref.scope, "g_slot");
       if (engine < 0 || engine >= ENGINES || slot < 0 || slot >= SLOTS || ref.bytes != 8 * WORDS) continue;
@@ -101,6 +89,13 @@ class PolyBanks {
       out.sum[size_t(index)] = uint16_t(sum % dhk::Q);
     }
     return out;
+  }
+
+  // Shares of a slot as they stand, recombined, with the engine words at or above q added to the count.
+  dhk::Poly recombined(int slot, long& range_errors) const {
+    Transform now = read(OP_NTT, slot);
+    range_errors += now.range_errors;
+    return now.sum;
   }
 
   // A public multiplicand such as u-hat is held as the same copy in every engine.

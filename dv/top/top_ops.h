@@ -4,7 +4,6 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
-#include <cstdlib>
 #include <memory>
 #include <string>
 #include <vector>
@@ -12,17 +11,13 @@
 #include "dhk_model.h"
 #include "top_bench.h"
 #include "top_boundary.h"
+#include "top_entropy.h"
 #include "top_internal.h"
 #include "top_keys.h"
 #include "top_probe.h"
 #include "top_software.h"
 
 namespace top {
-
-constexpr size_t RESEED_WORDS = 10;
-constexpr size_t SEED_WORDS = 8;
-constexpr int SHARES = 3;
-constexpr int KEYSLOTS = 4;
 
 inline const char* size_name(int pset) {
   static const char* names[] = {"512", "768", "1024"};
@@ -31,210 +26,6 @@ inline const char* size_name(int pset) {
 
 inline const char* policy_name(uint32_t policy) { return policy == DHK_POLICY_KEYBUS ? "keybus" : "memory"; }
 
-// SEEDS FROM THE ENTROPY LOG
-// Ten reseed words, then one share group per domain with a discarded word between groups.
-// A group holds every seed of the job, d before z, eight words each.
-struct SeedDraw {
-  std::vector<std::array<Bytes, SHARES>> shares;  // [seed][share]
-  std::vector<Bytes> seeds;                        // XOR of the three shares
-  bool complete = false;
-};
-
-inline size_t entropy_words(int seeds) { return RESEED_WORDS + size_t(SHARES) * SEED_WORDS * size_t(seeds) + 2; }
-
-inline SeedDraw seeds_from_entropy(const std::vector<uint32_t>& words, size_t first, int seeds) {
-  SeedDraw draw;
-  draw.complete = words.size() >= first + entropy_words(seeds);
-  draw.shares.assign(size_t(seeds), {Bytes(32, 0), Bytes(32, 0), Bytes(32, 0)});
-  draw.seeds.assign(size_t(seeds), Bytes(32, 0));
-  if (!draw.complete) return draw;
-  size_t group_words = SEED_WORDS * size_t(seeds);
-  for (int share = 0; share < SHARES; ++share) {
-    size_t group = first + RESEED_WORDS + size_t(share) * (group_words + 1);
-    for (int seed = 0; seed < seeds; ++seed) {
-      for (size_t j = 0; j < SEED_WORDS; ++j) {
-        uint32_t word = words[group + size_t(seed) * SEED_WORDS + j];
-        for (int b = 0; b < 4; ++b) {
-          uint8_t value = uint8_t(word >> (8 * b));
-          draw.shares[size_t(seed)][size_t(share)][4 * j + size_t(b)] = value;
-          draw.seeds[size_t(seed)][4 * j + size_t(b)] ^= value;
-        }
-      }
-    }
-  }
-  return draw;
-}
-
-// SCOPE LOOKUP
-inline std::string outermost_scope(const Signals& signals, const std::vector<std::string>& ports) {
-  std::string best;
-  for (const auto& scope : signals.scopes_with(ports)) {
-    if (best.empty() || scope.size() < best.size()) best = scope;
-  }
-  return best;
-}
-
-inline bool under_scope(const std::string& scope, const std::string& parent) {
-  return !parent.empty() && scope.size() > parent.size() && scope.compare(0, parent.size(), parent) == 0 &&
-         scope[parent.size()] == '.';
-}
-
-inline uint64_t element(const SignalRef& ref, size_t index, size_t element_bytes) {
-  uint64_t out = 0;
-  for (size_t b = 0; b < element_bytes && b < 8; ++b) out |= uint64_t(ref.data[index * element_bytes + b]) << (8 * b);
-  return out;
-}
-
-// POLYNOMIAL BANKS
-// Slot s of engine i is one 64 x 64 RAM, coefficient 4w + j in bits 16j to 16j + 11 of word w.
-class BankReader {
- public:
-  BankReader(const Signals& signals, const std::string& poly_scope) {
-    for (const auto& ref : signals.all()) {
-      if (ref.name != "mem" || !under_scope(ref.scope, poly_scope)) continue;
-      int engine = generate_index(ref.scope, "g_engine");
-      int slot = generate_index(ref.scope, "g_slot");
-      if (engine < 0 || engine >= SHARES || slot < 0 || slot >= SLOTS || ref.bytes != WORDS * 8) continue;
-      rams_[size_t(engine)][size_t(slot)] = ref;
-    }
-  }
-
-  static constexpr int SLOTS = 8;
-  static constexpr size_t WORDS = 64;
-
-  bool found() const {
-    for (const auto& engine : rams_) {
-      for (const auto& ram : engine) {
-        if (!ram.found()) return false;
-      }
-    }
-    return true;
-  }
-
-  // Sum of the three engine copies mod q. A share at or above q is counted.
-  dhk::Poly recombined(int slot, long& range_errors) const {
-    dhk::Poly out{};
-    for (size_t n = 0; n < size_t(dhk::N); ++n) {
-      int sum = 0;
-      for (int engine = 0; engine < SHARES; ++engine) {
-        uint64_t word = element(rams_[size_t(engine)][size_t(slot)], n / 4, 8);
-        int value = int(word >> (16 * (n % 4)) & 0xFFF);
-        if (value >= dhk::Q) ++range_errors;
-        sum += value;
-      }
-      out[n] = uint16_t(sum % dhk::Q);
-    }
-    return out;
-  }
-
- private:
-  std::array<std::array<SignalRef, SLOTS>, SHARES> rams_;
-};
-
-// KEYSLOT STORES
-// The s-hat banks (six 256 x 32 RAMs per domain, word {slot, poly, w}), the public RAM
-// (region r from word 384r) and the z flops (word32_t [3][4][8]).
-struct StoreSnapshot {
-  std::vector<std::vector<uint64_t>> secret;  // per RAM
-  std::vector<uint64_t> pub;
-  Bytes z;
-};
-
-class KeyslotStores {
- public:
-  static constexpr size_t SECRET_RAMS = 18;
-  static constexpr size_t SECRET_WORDS = 256;
-  static constexpr size_t SECRET_SLOT_WORDS = 64;
-  static constexpr size_t PUBLIC_WORDS = 2048;
-  static constexpr size_t REGION_WORDS = 384;
-  static constexpr size_t REGION_USED_WORDS = 360;  // t-hat 0 to 343, rho 344 to 351, H(ek) 352 to 359
-
-  KeyslotStores(const Signals& signals, const std::string& keyslot_scope) {
-    for (const auto& ref : signals.all()) {
-      if (!under_scope(ref.scope, keyslot_scope)) continue;
-      if (ref.name == "mem" && ref.bits == 32 && ref.bytes == SECRET_WORDS * 4) secret_.push_back(ref);
-      if (ref.name == "mem" && ref.bits == 39 && ref.bytes == PUBLIC_WORDS * 8) public_.push_back(ref);
-      if (ref.name == "z_r" && ref.bits == uint32_t(SHARES * KEYSLOTS * SEED_WORDS * 32)) z_.push_back(ref);
-    }
-  }
-
-  bool found() const { return secret_.size() == SECRET_RAMS && public_.size() == 1 && z_.size() == 1; }
-
-  std::string describe() const {
-    char text[96];
-    std::snprintf(text, sizeof text, "%zu s-hat RAMs, %zu public RAMs, %zu z registers", secret_.size(),
-                  public_.size(), z_.size());
-    return text;
-  }
-
-  StoreSnapshot take() const {
-    StoreSnapshot snap;
-    if (!found()) return snap;
-    for (const auto& ram : secret_) {
-      std::vector<uint64_t> words(SECRET_WORDS);
-      for (size_t w = 0; w < SECRET_WORDS; ++w) words[w] = element(ram, w, 4);
-      snap.secret.push_back(words);
-    }
-    snap.pub.resize(PUBLIC_WORDS);
-    for (size_t w = 0; w < PUBLIC_WORDS; ++w) snap.pub[w] = element(public_[0], w, 8) & ((uint64_t(1) << 39) - 1);
-    snap.z.assign(z_[0].data, z_[0].data + z_[0].bytes);
-    return snap;
-  }
-
-  // Words of one slot in a fixed order: s-hat, then t-hat, rho and H(ek), then z. The region
-  // words past H(ek) hold no part of a key, and are included only when asked for.
-  static std::vector<uint64_t> slot_words(const StoreSnapshot& snap, int slot, bool whole_region = true) {
-    std::vector<uint64_t> out;
-    for (const auto& ram : snap.secret) {
-      for (size_t w = 0; w < SECRET_SLOT_WORDS; ++w) out.push_back(ram[SECRET_SLOT_WORDS * size_t(slot) + w]);
-    }
-    size_t region_words = whole_region ? REGION_WORDS : REGION_USED_WORDS;
-    for (size_t w = 0; w < region_words; ++w) out.push_back(snap.pub[REGION_WORDS * size_t(slot) + w]);
-    for (int share = 0; share < SHARES; ++share) {
-      for (size_t w = 0; w < SEED_WORDS; ++w) {
-        size_t offset = ((size_t(share) * KEYSLOTS + size_t(slot)) * SEED_WORDS + w) * 4;
-        uint64_t word = 0;
-        for (size_t b = 0; b < 4; ++b) word |= uint64_t(snap.z[offset + b]) << (8 * b);
-        out.push_back(word);
-      }
-    }
-    return out;
-  }
-
-  // Key words of a slot that are not zero, counted per store.
-  struct Count {
-    size_t secret = 0, pub = 0, z = 0;
-    size_t total() const { return secret + pub + z; }
-  };
-
-  static Count nonzero(const StoreSnapshot& snap, int slot) {
-    std::vector<uint64_t> words = slot_words(snap, slot, false);
-    size_t secret_words = SECRET_RAMS * SECRET_SLOT_WORDS;
-    Count count;
-    for (size_t i = 0; i < words.size(); ++i) {
-      if (words[i] == 0) continue;
-      if (i < secret_words) {
-        ++count.secret;
-      } else if (i < secret_words + REGION_USED_WORDS) {
-        ++count.pub;
-      } else {
-        ++count.z;
-      }
-    }
-    return count;
-  }
-
-  // Region words past H(ek) that are not zero.
-  static size_t spare_nonzero(const StoreSnapshot& snap, int slot) {
-    size_t count = 0;
-    for (size_t w = REGION_USED_WORDS; w < REGION_WORDS; ++w) count += snap.pub[REGION_WORDS * size_t(slot) + w] != 0;
-    return count;
-  }
-
- private:
-  std::vector<SignalRef> secret_, public_, z_;
-};
-
 // UNIT BOUNDARIES OF KEYGEN AND ENCAPS
 // Found by the port names of the unit documents. Streams are recombined as they pass, and
 // the Keccak, seed, key and bank values are taken at the events that define them.
@@ -242,10 +33,10 @@ class KemProbes {
  public:
   explicit KemProbes(const Signals& signals)
       : cbd_in(3), xof_in(1), t_in(1), poly_out(3), poly_pub(1), ks_coef_sh(3), ks_coef(1) {
-    poly_scope = outermost_scope(signals, {"i_cbd_valid", "i_xof_valid", "o_out_valid", "o_pub_valid", "i_cmd"});
-    mkeccak_scope = outermost_scope(signals, {"i_seed", "o_key_low", "o_key_high", "o_rho_valid", "o_done"});
-    keyslot_scope = outermost_scope(signals, {"i_coef_sh_valid", "i_word_sh_valid", "i_key_valid", "o_key_mem"});
-    rng_scope = outermost_scope(signals, {"i_alloc", "o_seed_valid", "o_seed", "bits_loaded"});
+    poly_scope = signals.outermost_scope({"i_cbd_valid", "i_xof_valid", "o_out_valid", "o_pub_valid", "i_cmd"});
+    mkeccak_scope = signals.outermost_scope({"i_seed", "o_key_low", "o_key_high", "o_rho_valid", "o_done"});
+    keyslot_scope = signals.outermost_scope({"i_coef_sh_valid", "i_word_sh_valid", "i_key_valid", "o_key_mem"});
+    rng_scope = signals.outermost_scope({"i_alloc", "o_seed_valid", "o_seed", "bits_loaded"});
 
     bind(cbd_in, signals, poly_scope, "i_cbd_valid", "i_cbd_coef");
     bind(xof_in, signals, poly_scope, "i_xof_valid", "i_xof_coef");
@@ -272,7 +63,7 @@ class KemProbes {
     key_mem = signals.find(keyslot_scope, "o_key_mem");
     bits_loaded = signals.find(rng_scope, "bits_loaded");
     bits_generated = signals.find(rng_scope, "bits_generated");
-    banks.reset(new BankReader(signals, poly_scope));
+    banks.reset(new PolyBanks(signals, poly_scope));
   }
 
   std::string poly_scope, mkeccak_scope, keyslot_scope, rng_scope;
@@ -282,7 +73,7 @@ class KemProbes {
   SignalRef poly_cmd_valid, poly_cmd, mk_cmd_valid, mk_cmd, mk_done, seed, key_low, key_high, rho_valid, rho;
   SignalRef word_sh_valid, word_sh, key_in_valid, key_in, key_mem_valid, key_mem;
   SignalRef bits_loaded, bits_generated;
-  std::unique_ptr<BankReader> banks;
+  std::unique_ptr<PolyBanks> banks;
 
   // Per job
   std::vector<std::array<Bytes, SHARES>> g_seeds;  // i_seed of dhk_mkeccak at each MK_G, per share

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <algorithm>
+#include <cctype>
 #include <cstdint>
 #include <cstring>
 #include <map>
@@ -79,6 +80,25 @@ class Signals {
     return out;
   }
 
+  // A unit's own sub-blocks may repeat some of its port names, so the match nearest the top is
+  // taken. Two matches at that depth give an empty scope, and the probes of the unit are not found.
+  std::string outermost_scope(const std::vector<std::string>& ports) const {
+    std::string best;
+    long best_depth = -1;
+    bool tie = false;
+    for (const auto& scope : scopes_with(ports)) {
+      long depth = long(std::count(scope.begin(), scope.end(), '.'));
+      if (best_depth < 0 || depth < best_depth) {
+        best = scope;
+        best_depth = depth;
+        tie = false;
+      } else if (depth == best_depth) {
+        tie = true;
+      }
+    }
+    return tie ? std::string() : best;
+  }
+
   SignalRef find(const std::string& scope, const std::string& name) const {
     for (const auto& ref : all_) {
       if (ref.scope == scope && ref.name == name) return ref;
@@ -89,6 +109,32 @@ class Signals {
  private:
   std::vector<SignalRef> all_;
 };
+
+// Bits lsb to lsb + width - 1 of a signal, zero past its end.
+inline uint64_t field(const SignalRef& ref, size_t lsb, size_t width) {
+  uint64_t out = 0;
+  for (size_t i = 0; i < width; ++i) {
+    size_t bit = lsb + i;
+    if (bit / 8 < ref.bytes) out |= uint64_t(ref.data[bit / 8] >> (bit % 8) & 1) << i;
+  }
+  return out;
+}
+
+// Index that follows a generate block name in a Verilator scope, as in g_engine[1] or
+// g_engine__BRA__1__KET__. Returns -1 when the block is not in the scope.
+inline int generate_index(const std::string& scope, const std::string& block) {
+  size_t at = scope.find(block);
+  if (at == std::string::npos) return -1;
+  at += block.size();
+  while (at < scope.size() && !std::isdigit(static_cast<unsigned char>(scope[at]))) ++at;
+  if (at >= scope.size()) return -1;
+  return std::stoi(scope.substr(at));
+}
+
+inline bool under_scope(const std::string& scope, const std::string& parent) {
+  return !parent.empty() && scope.size() > parent.size() && scope.compare(0, parent.size(), parent) == 0 &&
+         scope[parent.size()] == '.';
+}
 
 // Counts bit changes of internal signals from one cycle to the next.
 class ToggleCounter {

@@ -2,6 +2,7 @@
 
 #include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <vector>
 
 #include "top_bench.h"
@@ -172,6 +173,20 @@ class Software {
     bench_.wait_for([&] { return (bench_.read(DHK_REG_STATUS) & DHK_STATUS_SWEEP_MASK) == 0; }, limit,
                     "end of the sweep");
     return bench_.cycle - start;
+  }
+
+  // POWER-UP
+  // Returns the cycles from the end of reset to the end of the sweep. after_reset runs in between.
+  uint64_t power_up(const std::function<void()>& after_reset = nullptr) {
+    bench_.ticks(3);
+    bench_.reset(16);
+    if (after_reset) after_reset();
+    return wait_sweep();
+  }
+
+  void power_up_and_configure(const std::function<void()>& after_reset = nullptr) {
+    power_up(after_reset);
+    configure();
   }
 
  private:

@@ -9,6 +9,7 @@
 #include "../top_bench.h"
 #include "../top_boundary.h"
 #include "../top_enables.h"
+#include "../top_entropy.h"
 #include "../top_fresh.h"
 #include "../top_internal.h"
 #include "../top_keys.h"
@@ -27,7 +28,6 @@ constexpr uint64_t DECAPS_768_LIMIT = 14000;
 constexpr uint64_t FRESH_BITS_768_LIMIT = 3000000;
 constexpr uint64_t SWEEP_LIMIT = 2048;
 constexpr uint64_t IDLE_CYCLES = 10000;
-constexpr long RESEED_WORDS = 10;
 constexpr int KEYS_PER_SET = 2;
 
 struct Ciphertext {
@@ -62,26 +62,19 @@ struct JobRecord {
 // Hierarchical probes, each found by the ports that its unit document lists.
 struct Probes {
   explicit Probes(const Signals& signals)
-      : seq(outermost(signals, {"o_unit_en", "o_ring_hold", "o_rand_alloc", "o_sweep_busy", "i_job_valid"})),
+      : seq(signals.outermost_scope({"o_unit_en", "o_ring_hold", "o_rand_alloc", "o_sweep_busy", "i_job_valid"})),
         boundaries(signals),
         banks(signals, boundaries.poly_scope),
         lane(signals),
         fresh(signals, seq),
         enables(signals) {
-    host = outermost(signals, {"o_seq_clk_en", "o_dma_clk_en", "i_seq_dma_en", "o_desc_req_valid", "o_job_valid"});
-    rng = outermost(signals, {"i_alloc", "o_rand_mkeccak", "o_seed", "bits_loaded", "bits_generated"});
+    host = signals.outermost_scope({"o_seq_clk_en", "o_dma_clk_en", "i_seq_dma_en", "o_desc_req_valid", "o_job_valid"});
+    rng = signals.outermost_scope({"i_alloc", "o_rand_mkeccak", "o_seed", "bits_loaded", "bits_generated"});
     seq_en = signals.find(host, "o_seq_clk_en");
     dma_en = signals.find(host, "o_dma_clk_en");
     seq_dma_en = signals.find(host, "i_seq_dma_en");
     bits_loaded = signals.find(rng, "bits_loaded");
     bits_generated = signals.find(rng, "bits_generated");
-  }
-
-  static std::string outermost(const Signals& signals, const std::vector<std::string>& ports) {
-    std::vector<std::string> scopes = signals.scopes_with(ports);
-    std::sort(scopes.begin(), scopes.end(),
-              [](const std::string& a, const std::string& b) { return a.size() < b.size(); });
-    return scopes.empty() ? std::string() : scopes.front();
   }
 
   bool host_found() const { return seq_en.found() && dma_en.found() && seq_dma_en.found(); }
@@ -299,9 +292,7 @@ TOP_TEST(top_decaps) {
 
   // RESET AND SWEEP
   bench.begin_case("sweep");
-  bench.ticks(3);
-  bench.reset(16);
-  uint64_t sweep_cycles = sw.wait_sweep();
+  uint64_t sweep_cycles = sw.power_up();
   std::printf("sweep: STATUS.SWEEP fell %lu cycles after reset, register polling included\n",
               (unsigned long)sweep_cycles);
   TB_CHECK(sweep_cycles <= SWEEP_LIMIT + 8, "sweep took %lu cycles", (unsigned long)sweep_cycles);
@@ -335,7 +326,7 @@ TOP_TEST(top_decaps) {
       imports[size_t(pset)].push_back(run_measured(desc, result));
       TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "IMPORT set %d key %d: status %s", pset,
                key_number, status_name(result.record.status));
-      TB_CHECK(result.entropy_words == RESEED_WORDS, "IMPORT took %ld entropy words", result.entropy_words);
+      TB_CHECK(result.entropy_words == long(RESEED_WORDS), "IMPORT took %ld entropy words", result.entropy_words);
       std::printf("IMPORT set %d key %d: %lu cycles\n", pset, key_number, (unsigned long)result.cycles);
       print_enables("enabled:", imports[size_t(pset)].back().enables);
       uint32_t valid = sw.slot_valid();
@@ -420,7 +411,7 @@ TOP_TEST(top_decaps) {
         TB_CHECK(bench.mem->read_bytes(key_addr, 32) == item.expected,
                  "DECAPS set %d key %d %s: K differs from the model", pset, key_number, label);
         TB_CHECK(bench.mem->written_in(key_addr, 32) == 32, "K not written as 32 bytes");
-        TB_CHECK(result.entropy_words == RESEED_WORDS, "DECAPS took %ld entropy words", result.entropy_words);
+        TB_CHECK(result.entropy_words == long(RESEED_WORDS), "DECAPS took %ld entropy words", result.entropy_words);
 
         // Only K and the record may be written
         const auto& log = bench.mem->write_log();

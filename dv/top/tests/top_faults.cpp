@@ -8,9 +8,11 @@
 #include <vector>
 
 #include "../top_bench.h"
-#include "../top_faults.h"
+#include "../top_entropy.h"
 #include "../top_jobs.h"
 #include "../top_keys.h"
+#include "../top_keyslot.h"
+#include "../top_ports.h"
 #include "../top_probe.h"
 #include "../top_software.h"
 
@@ -142,11 +144,7 @@ class FaultTest {
   uint64_t lite_latency = 0;
 
   void start() {
-    bench.ticks(3);
-    bench.reset(16);
-    ports.reset();
-    sw.wait_sweep();
-    sw.configure();
+    sw.power_up_and_configure([this] { ports.reset(); });
     uint64_t issued = bench.cycle;
     bench.write_ok(DHK_REG_IRQ_ENABLE, DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK | DHK_IRQ_FATAL_MASK);
     lite_latency = bench.write_accept_cycle - issued;
@@ -187,13 +185,13 @@ class FaultTest {
         d.in_addr = DK_AREA + 0x40000;
         job.in_size = uint32_t(job.dk.size());
         bench.mem->write_bytes(d.in_addr, job.dk);
-        job.entropy_words = 10;
+        job.entropy_words = long(RESEED_WORDS);
         break;
       case Op::KEYGEN:
         d.out_addr = OUT_AREA + 0x40000;
         job.out_size = uint32_t(p.ek_bytes);
         bench.mem->write_bytes(d.out_addr, Bytes(job.out_size, 0xA5));
-        job.entropy_words = 60;
+        job.entropy_words = long(seed_job_words(2));
         break;
       case Op::ENCAPS:
         d.in_addr = DK_AREA + 0x50000;
@@ -205,7 +203,7 @@ class FaultTest {
         job.k_in_memory = !c.keybus;
         bench.mem->write_bytes(d.in_addr, job.peer_ek);
         bench.mem->write_bytes(d.out_addr, Bytes(job.out_size, 0xA5));
-        job.entropy_words = 36;
+        job.entropy_words = long(seed_job_words(1));
         break;
       case Op::DECAPS: {
         const ModelKey& key = home[size_t(target_slot(c))];
@@ -218,7 +216,7 @@ class FaultTest {
         job.in_size = uint32_t(job.c.size());
         job.k_in_memory = !c.keybus;
         bench.mem->write_bytes(d.in_addr, job.c);
-        job.entropy_words = 10;
+        job.entropy_words = long(RESEED_WORDS);
         break;
       }
       case Op::ZEROIZE:
@@ -321,14 +319,14 @@ class FaultTest {
     // Outputs against the model
     const auto& taken = bench.entropy->taken();
     if (c.op == Op::ENCAPS) {
-      Bytes m = entropy_seeds(taken, words_before, 1)[0];
+      Bytes m = draw_seeds(taken, words_before, 1).seeds[0];
       dhk::EncapsResult expected = dhk::mlkem_encaps(c.pset, job.peer_ek, m.data());
       job.expected_k = expected.K;
       TB_CHECK(bench.mem->read_bytes(job.desc.out_addr, job.out_size) == expected.c, "%s: c differs from the model",
                what);
     }
     if (c.op == Op::KEYGEN) {
-      std::vector<Bytes> seeds = entropy_seeds(taken, words_before, 2);
+      std::vector<Bytes> seeds = draw_seeds(taken, words_before, 2).seeds;
       dhk::KeyPair expected = dhk::mlkem_keygen(c.pset, seeds[0].data(), seeds[1].data());
       TB_CHECK(bench.mem->read_bytes(job.desc.out_addr, job.out_size) == expected.ek, "%s: ek differs from the model",
                what);
@@ -674,7 +672,7 @@ class FaultTest {
       TB_CHECK(ring || out || key, "%s: write burst at 0x%08x, outside the ring and the job outputs", what, a);
     }
     if (c.op == Op::ENCAPS) {
-      std::vector<Bytes> seeds = entropy_seeds(bench.entropy->taken(), words_before, 1);
+      std::vector<Bytes> seeds = draw_seeds(bench.entropy->taken(), words_before, 1).seeds;
       long taken = long(bench.entropy->taken().size() - words_before);
       if (taken >= job.entropy_words) {
         dhk::EncapsResult expected = dhk::mlkem_encaps(c.pset, job.peer_ek, seeds[0].data());

@@ -7,9 +7,10 @@
 #include <vector>
 
 #include "../top_bench.h"
-#include "../top_faults.h"
 #include "../top_jobs.h"
 #include "../top_keys.h"
+#include "../top_keyslot.h"
+#include "../top_ports.h"
 #include "../top_probe.h"
 #include "../top_software.h"
 
@@ -84,11 +85,7 @@ class ResetTest {
 
   void start() {
     TB_CHECK(stores.found(), "keyslot stores not found among the public signals");
-    bench.ticks(3);
-    bench.reset(16);
-    ports.reset();
-    sw.wait_sweep();
-    sw.configure();
+    sw.power_up_and_configure([this] { ports.reset(); });
   }
 
   void restore_keys() {
