@@ -156,8 +156,10 @@ long hash_latency(const ParamSet& p) {
   return absorb + 24;
 }
 
-Segment& load_with_reseed(Listing& l, const char* part, uint32_t addr) {
+// An IMPORT opens its slot in the first cycle of the load
+Segment& load_with_reseed(Listing& l, const char* part, uint32_t addr, int open_slot = -1) {
   Segment& s = l.add(AFTER_DMA);
+  if (open_slot >= 0) put(s, 0, KEYSLOT, fmt("OPEN region=%d", open_slot));
   put(s, 0, RNG, "RESEED");
   put(s, 1, DMA, load_text(part, addr));
   s.last_step = 1;
@@ -168,7 +170,7 @@ Segment& load_with_reseed(Listing& l, const char* part, uint32_t addr) {
 Listing import_listing(const Job& job) {
   const ParamSet& p = PSETS[job.pset];
   Listing l;
-  load_with_reseed(l, "DK_S", job.in_addr);
+  load_with_reseed(l, "DK_S", job.in_addr, job.slot);
 
   // s, one stream a polynomial from buffer word 24 j
   Segment& s = l.add(AFTER_DMA);
@@ -1030,6 +1032,10 @@ void check_enables(Bench& b, const ParamSet& p, const char* name) {
   }
   for (long c = base; c < base + n; ++c) {
     if (b.ks_busy(c)) want[c - base] |= 1u << KEYSLOT;
+  }
+  // dhk_keyslot is clocked in the cycle of its abort, which it may meet while gated
+  for (long request : b.ks_abort_) {
+    if (request >= base && request < base + n) want[request - base] |= 1u << KEYSLOT;
   }
   // dhk_rng in every allocation cycle and the cycle after it
   if (b.alloc_before_ != 0 && n > 0) want[0] |= 1u << RNG;
