@@ -854,12 +854,19 @@ Slot state on IMPORT and KEYGEN
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The target slot's valid bit is cleared once the descriptor checks have
-passed, as the load phase starts. From that point any ending other than OK
-(an error, an abort or a soft reset) leaves the slot zeroized and empty. A job
-refused by the descriptor checks, or aborted while still queued, leaves the
-slot as it was, unless the abort's zeroize mask names it. The slot becomes
-valid only when the job ends OK. For KEYGEN that is after the ek write
-responses have returned OKAY.
+passed, as the load phase starts. A job refused by the descriptor checks, or
+aborted while still queued, leaves the slot as it was, unless the abort's
+zeroize mask names it.
+
+The job is committed when its completion record is issued with status OK. Its
+key may be loaded into the slot before then, but any event that lands before
+the commit (an error, an abort, a soft reset, or FATAL from a descriptor
+fetch) leaves the slot zeroized and empty, and so does a write error on the
+record itself. An abort or soft reset after the commit keeps the slot, and
+the record says OK. STATUS.SLOT_VALID can therefore be read as 1 between the
+end of the output phase and the record, and software must judge the slot by
+the record. For KEYGEN the key is loaded only after the ek write responses
+have returned OKAY.
 
 Output commit
 ~~~~~~~~~~~~~
@@ -942,10 +949,14 @@ every descriptor taken by then. Descriptors taken afterwards run normally.
   issued complete, and a K burst that has started finishes, so K is either
   fully written or not written at all. A key-bus offer is withdrawn.
 * The running job and every queued job then complete in ring order as
-  ABORTED.
+  ABORTED. A job whose record burst has already been issued is not covered,
+  and its record keeps its status, OK included.
 * The slots named in the zeroize mask are zeroized and made empty after the
-  running job has stopped. The target of a running IMPORT or KEYGEN that had
-  passed its descriptor checks is zeroized as well. Other slots are kept.
+  running job has stopped. The target of an IMPORT, KEYGEN or ZEROIZE that
+  had passed its descriptor checks and is not yet committed is zeroized as
+  well. Other slots are kept.
+* An aborted ZEROIZE therefore always leaves its slot zeroized and empty,
+  never partly erased, although its record says ABORTED.
 * An abort with no job taken only zeroizes the named slots.
 
 Soft reset
@@ -969,8 +980,10 @@ puts the engine in FATAL.
   started K burst finishes. A key-bus offer is withdrawn.
 * No further records are written and no further descriptors are taken. The
   pending descriptors get no record and STATUS.QUEUED reads zero.
-* Keyslots are kept, except the target of a running IMPORT or KEYGEN that had
-  passed its descriptor checks, which is zeroized.
+* Keyslots are kept, except the target of an IMPORT, KEYGEN or ZEROIZE that
+  had passed its descriptor checks and is not yet committed, which is
+  zeroized. After a write error on the record of such a job, its target is
+  zeroized too.
 * STATUS.FATAL and IRQ_STATUS.FATAL are set.
 
 Only a soft reset or ``i_rst_n`` leaves FATAL.

@@ -71,8 +71,14 @@ Abort, soft reset and FATAL
   ABORTED records. Descriptors taken after the CTRL write run normally.
 * After a soft reset the queue, DESC_TAIL, DESC_HEAD, COMP_HEAD and COMP_COUNT are zero
   and FATAL is clear. No records are written from the CTRL write until the end.
-* A descriptor read error or a record write error sets FATAL and raises an abort with
-  an empty zeroize mask. No further fetch, dispatch or record follows, and once the
+* The oldest unretired job is uncommitted when it is an IMPORT, KEYGEN or ZEROIZE that
+  is running, or has ended OK and is waiting for its record, and it is not already
+  aborted. Its slot is added to the zeroize mask of an abort, a soft reset or FATAL
+  that arrives before its record burst is issued, and to the mask raised by a write
+  error on that record. dhk_keyslot may already hold the new key at that point, so
+  the host must name the slot itself.
+* A descriptor read error or a record write error sets FATAL and raises an abort,
+  whose zeroize mask is empty apart from the slot named above. No further fetch, dispatch or record follows, and once the
   abort ends the queue is emptied without records.
 * A second request while one is in progress waits and runs after it. CTRL writes in
   the sweep, and an ABORT in FATAL, are ignored.
@@ -164,5 +170,8 @@ rules of the interface specification, coded in the test. It covers:
   drained, with every fetch and record at the old addresses meanwhile,
 * abort and soft reset with eight jobs taken, FATAL on a descriptor read error and on
   a record write error, a doorbell during the sweep,
+* the slot of an IMPORT added to the zeroize mask of an abort before its record and
+  of a write error on its record, and left out of an abort after a KEYGEN record
+  has been issued,
 * i_rst_n in mid-traffic followed by an access in the first cycle after reset,
 * that no stand-in acts while its clock enable is low.

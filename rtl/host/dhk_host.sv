@@ -411,6 +411,32 @@ module dhk_host
   assign record_written = i_comp_done && !i_comp_error;
   assign being_written = comp_busy_r ? QUEUE_DEPTH'(1) << retire_index : '0;
 
+  // SLOT OF AN UNCOMMITTED JOB
+  // An IMPORT, KEYGEN or ZEROIZE past its checks owns its slot until its OK record has
+  // been issued. The keyslot may already hold the new key by then, so an abort, a soft
+  // reset or FATAL in that window must clear the slot itself.
+  opcode_e retire_opcode;
+  slot_t retire_slot;
+  logic retire_owns_slot;
+  logic [ZEROIZE_W-1:0] retire_slot_mask;
+  logic [ZEROIZE_W-1:0] stop_zeroize;
+
+  assign retire_opcode = queue_job_r[retire_index].opcode;
+  assign retire_slot = queue_job_r[retire_index].slot;
+  assign retire_owns_slot = queued != 0 && !queue_aborted_r[retire_index]
+      && (retire_opcode == OP_IMPORT || retire_opcode == OP_KEYGEN || retire_opcode == OP_ZEROIZE)
+      && (running_r || (queue_done_r[retire_index] && queue_status_r[retire_index] == ST_OK));
+  assign retire_slot_mask = retire_owns_slot ? ZEROIZE_W'(1) << retire_slot : '0;
+
+  always_comb begin
+    stop_zeroize = '0;
+    if (i_comp_done && i_comp_error) begin
+      stop_zeroize = retire_slot_mask;
+    end else if (ctrl_write || fatal_event) begin
+      stop_zeroize = comp_busy_r ? '0 : retire_slot_mask;
+    end
+  end
+
   assign o_ctrl_valid = ctrl_active_r && !ctrl_seq_done_r;
   assign o_ctrl_soft_reset = ctrl_soft_r;
   assign o_ctrl_zeroize = ctrl_zeroize_r;
@@ -477,9 +503,12 @@ module dhk_host
       queue_aborted_nxt = queue_aborted_r | (queue_taken & ~being_written);
       ctrl_pending_nxt = 1'b1;
       ctrl_pending_soft_nxt = ctrl_pending_soft_r || ctrl_write_soft;
-      ctrl_pending_zeroize_nxt = ctrl_pending_zeroize_r | write_data[CTRL_ZEROIZE_LSB+:ZEROIZE_W];
-    end else if (fatal_event && !(ctrl_active_r && !ctrl_finish) && !ctrl_pending_r) begin
+      ctrl_pending_zeroize_nxt = ctrl_pending_zeroize_r | write_data[CTRL_ZEROIZE_LSB+:ZEROIZE_W]
+          | stop_zeroize;
+    end else if (fatal_event && ((!(ctrl_active_r && !ctrl_finish) && !ctrl_pending_r)
+        || stop_zeroize != '0)) begin
       ctrl_pending_nxt = 1'b1;
+      ctrl_pending_zeroize_nxt = ctrl_pending_zeroize_r | stop_zeroize;
     end
 
     // Descriptor fetch
@@ -554,11 +583,12 @@ module dhk_host
     if (ctrl_start) begin
       ctrl_active_nxt = 1'b1;
       ctrl_soft_nxt = ctrl_pending_soft_r;
-      ctrl_zeroize_nxt = ctrl_pending_zeroize_r;
+      ctrl_zeroize_nxt = ctrl_pending_zeroize_r | stop_zeroize;
       ctrl_seq_done_nxt = 1'b0;
       ctrl_pending_nxt = ctrl_write;
       ctrl_pending_soft_nxt = ctrl_write && ctrl_write_soft;
-      ctrl_pending_zeroize_nxt = ctrl_write ? write_data[CTRL_ZEROIZE_LSB+:ZEROIZE_W] : '0;
+      ctrl_pending_zeroize_nxt = ctrl_write ? write_data[CTRL_ZEROIZE_LSB+:ZEROIZE_W] | stop_zeroize
+          : '0;
     end
 
     if (ctrl_finish) begin

@@ -888,6 +888,60 @@ void test_abort_unwritten(Bench& b) {
   b.write(REG_IRQ_STATUS, 7);
 }
 
+// An IMPORT or KEYGEN that ended OK owns its slot until its record has been issued. An
+// abort or a record write error before then clears the slot, and one after it does not.
+void test_abort_uncommitted(Bench& b) {
+  long& tb_checks = b.tb_checks;
+
+  // Abort with the record held back
+  b.reset();
+  b.wait_sweep();
+  b.configure(3, 3);
+  b.status_by_tag.clear();
+  b.ctrls.clear();
+  b.comp_stall = true;
+  b.post(make_desc(OP_IMPORT, 1, 2, 0, 0x590));
+  b.doorbell();
+  bool ok = b.run_until([&] { return b.top->o_comp_req_valid; }, 3000);
+  TB_CHECK(ok && b.records.empty(), "IMPORT record not requested");
+  b.write(REG_CTRL, CTRL_ABORT);
+  for (int i = 0; i < 200; ++i) b.tick();
+  b.comp_stall = false;
+  b.wait_idle();
+  TB_CHECK(b.ctrls.size() == 1 && b.ctrls[0].zeroize == 0x4, "abort before the IMPORT record: %zu requests, mask 0x%x",
+           b.ctrls.size(), b.ctrls.empty() ? -1 : b.ctrls[0].zeroize);
+  b.check_records(0, 1, 0, ST_ABORTED);
+
+  // Abort with the record already issued
+  b.ctrls.clear();
+  b.ring_latency_max = 300;
+  b.post(make_desc(OP_KEYGEN, 1, 1, 0, 0x591));
+  b.doorbell();
+  ok = b.run_until([&] { return b.comp_busy; }, 3000);
+  TB_CHECK(ok, "KEYGEN record not issued");
+  b.write(REG_CTRL, CTRL_ABORT);
+  b.wait_idle();
+  b.ring_latency_max = 40;
+  TB_CHECK(b.ctrls.size() == 1 && b.ctrls[0].zeroize == 0, "abort after the KEYGEN record: %zu requests, mask 0x%x",
+           b.ctrls.size(), b.ctrls.empty() ? -1 : b.ctrls[0].zeroize);
+  b.check_records(1, 1, 1);
+
+  // Write error on the record
+  b.ctrls.clear();
+  b.comp_errors = {b.comp_index};
+  b.post(make_desc(OP_IMPORT, 0, 3, 0, 0x592));
+  b.doorbell();
+  for (int i = 0; i < 3000; ++i) b.tick();
+  TB_CHECK(b.read(REG_STATUS) & STATUS_FATAL, "FATAL not set after the IMPORT record write error");
+  TB_CHECK(b.ctrls.size() == 1 && b.ctrls[0].zeroize == 0x8, "record write error: %zu requests, mask 0x%x",
+           b.ctrls.size(), b.ctrls.empty() ? -1 : b.ctrls[0].zeroize);
+  b.comp_errors.clear();
+  b.write(REG_CTRL, CTRL_SOFT_RESET);
+  b.tail = 0;
+  b.wait_idle();
+  b.write(REG_IRQ_STATUS, 7);
+}
+
 // Soft reset with jobs queued writes no records and rewinds the rings
 void test_soft_reset(Bench& b) {
   long& tb_checks = b.tb_checks;
@@ -1123,6 +1177,7 @@ int main(int argc, char** argv) {
   test_interrupt(b);
   test_abort(b);
   test_abort_unwritten(b);
+  test_abort_uncommitted(b);
   test_soft_reset(b);
   test_fatal_read(b);
   test_fatal_write(b);
