@@ -230,7 +230,7 @@ module dhk_seq
   assign step = step_at(pc_r);
   assign ctrl_request = i_ctrl_valid && !ctrl_guard_r;
   assign clear_start = mode_r == MODE_DRAIN && drain_ready;
-  assign stop = mode_r == MODE_RUN && (failed_r || ctrl_request)
+  assign stop = mode_r == MODE_RUN && (failed_r || error_now || ctrl_request)
       && step.barrier && (!step_live_r || (step_end && !step_last_r));
   assign fetch = running && (!step_live_r || (step_end && !step_last_r)) && !stop;
   assign program_end = running && ((step_live_r && step_end && step_last_r) || stop);
@@ -398,7 +398,8 @@ module dhk_seq
     if (rng_pending_r || draw || drew_r) o_unit_en[UNIT_RNG] = 1'b1;
     // The keyslot may be gated when an abort arrives, and it must see the abort to start
     // the zeroize of its mask.
-    if (ks_pending_r || i_ks_busy || o_ks_abort || mode_r == MODE_SWEEP) o_unit_en[UNIT_KEYSLOT] = 1'b1;
+    if (ks_pending_r || i_ks_busy || o_ks_abort || mode_r == MODE_SWEEP)
+      o_unit_en[UNIT_KEYSLOT] = 1'b1;
   end
 
   // ======================================================================
