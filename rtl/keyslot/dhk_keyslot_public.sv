@@ -144,14 +144,12 @@ module dhk_keyslot_public
       ram_en   = 1'b1;
       ram_addr = word_addr_r;
     end else if (write_t_word) begin
-      ram_en   = 1'b1;
-      ram_we   = 1'b1;
+      ram_en = 1'b1;
+      ram_we = 1'b1;
       ram_addr = t_addr_r;
-      unique case (t_pos_r)
-        2'd0: ram_wr_data = P_WIDTH'(i_coef);
-        2'd1: ram_wr_data = P_WIDTH'({i_coef, t_held_r[0]});
-        default: ram_wr_data = P_WIDTH'({i_coef, t_held_r[1], t_held_r[0]});
-      endcase
+      // 256 = 3 x 85 + 1, so a word is written full or with coefficient 255 alone
+      ram_wr_data = t_pos_r == 2'd0 ? P_WIDTH'(i_coef)
+          : P_WIDTH'({i_coef, t_held_r[1], t_held_r[0]});
     end else if (write_word) begin
       ram_en = 1'b1;
       ram_we = 1'b1;
@@ -302,6 +300,10 @@ module dhk_keyslot_public
 
   a_one_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write_t && write_word));
+
+  a_t_word_full_or_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      write_t_word |-> t_pos_r == 2'(P_COEFS_PER_WORD - 1) || (t_pos_r == 2'd0 && t_coef_r == 8'hFF));
 
   a_coef_canonical :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_t |-> i_coef < coef_t'(Q));

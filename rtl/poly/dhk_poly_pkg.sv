@@ -30,12 +30,14 @@ package dhk_poly_pkg;
     end
   endfunction
 
+`ifndef SYNTHESIS
   function automatic logic pad_clear(bank_word_t bank_word);
     pad_clear = 1'b1;
     for (int j = 0; j < LANES; j++) begin
       if (bank_word[j*LANE_PITCH+COEF_W+:LANE_PITCH-COEF_W] != '0) pad_clear = 1'b0;
     end
   endfunction
+`endif
 
   // COMMANDS
   typedef enum logic [3:0] {

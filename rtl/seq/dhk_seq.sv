@@ -241,7 +241,6 @@ module dhk_seq
       step_enabled = job_active_r && (job_r.opcode == OP_IMPORT || job_r.opcode == OP_KEYGEN)
           && (failed_r || ctrl_r);
       COND_MEMORY: step_enabled = job_r.policy == POLICY_MEMORY;
-      COND_KEYBUS: step_enabled = job_r.policy == POLICY_KEYBUS;
       default: step_enabled = 1'b1;
     endcase
   end

@@ -58,8 +58,7 @@ package dhk_seq_pkg;
   typedef enum logic [1:0] {
     COND_ALWAYS = 2'd0,
     COND_TARGET = 2'd1,  // an IMPORT or KEYGEN ended other than OK
-    COND_MEMORY = 2'd2,  // K goes to memory
-    COND_KEYBUS = 2'd3   // K goes to the key bus
+    COND_MEMORY = 2'd2   // K goes to memory
   } cond_e;
 
   typedef enum logic [1:0] {

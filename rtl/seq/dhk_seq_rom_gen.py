@@ -1028,14 +1028,17 @@ def emit(programs, out):
     for prog, start in starts:
         lines.append("  localparam step_addr_t START_%s_%d = %d'd%d;"
                      % (prog.name, prog.pset, addr_w, start))
+    # CLEAR takes the default arm, so that the unused program number has no arm of its own
     lines += ["", "  function automatic step_addr_t program_start(program_e prog, pset_e pset);"]
-    lines += ["    program_start = START_CLEAR_512;", "    unique case (prog)"]
+    lines += ["    unique case (prog)"]
     by_name = {}
     for prog, start in starts:
         by_name.setdefault(prog.name, []).append(prog)
     for name, progs in by_name.items():
         if len(progs) == 1:
-            lines.append("      PROG_%s: program_start = START_%s_%d;" % (name, name, progs[0].pset))
+            if name != "CLEAR":
+                lines.append("      PROG_%s: program_start = START_%s_%d;"
+                             % (name, name, progs[0].pset))
             continue
         lines.append("      PROG_%s: begin" % name)
         lines.append("        unique case (pset)")
@@ -1044,7 +1047,8 @@ def emit(programs, out):
             lines.append("          %s: program_start = START_%s_%d;" % (label, name, prog.pset))
         lines.append("        endcase")
         lines.append("      end")
-    lines += ["      default: ;", "    endcase", "  endfunction", ""]
+    lines += ["      default: program_start = START_CLEAR_%d;" % by_name["CLEAR"][0].pset,
+              "    endcase", "  endfunction", ""]
 
     lines += ["  function automatic seq_step_t step_at(step_addr_t addr);",
               "    step_at = '0;", "    unique case (addr)"]

@@ -34,10 +34,8 @@ package dhk_seq_rom_pkg;
   localparam step_addr_t START_KEYGEN_1024 = 11'd937;
 
   function automatic step_addr_t program_start(program_e prog, pset_e pset);
-    program_start = START_CLEAR_512;
     unique case (prog)
       PROG_SWEEP: program_start = START_SWEEP_512;
-      PROG_CLEAR: program_start = START_CLEAR_512;
       PROG_ZEROIZE: program_start = START_ZEROIZE_512;
       PROG_IMPORT: begin
         unique case (pset)
@@ -67,7 +65,7 @@ package dhk_seq_rom_pkg;
           default:  program_start = START_KEYGEN_1024;
         endcase
       end
-      default: ;
+      default: program_start = START_CLEAR_512;
     endcase
   endfunction
 

@@ -129,8 +129,6 @@ module dhk_xof
       end
 
       PH_FINISH: phase_nxt = PH_IDLE;
-
-      default: phase_nxt = PH_IDLE;
     endcase
 
     // A new command may start in the o_done cycle of the last one.
