@@ -576,7 +576,7 @@ table.
 ===========  =========  ======  =====  ======  =======  =====  ==========  =====  =========
 Program      dma        poly    pams   decode  mkeccak  xof    rng         cbd    keyslot
 ===========  =========  ======  =====  ======  =======  =====  ==========  =====  =========
-ZEROIZE      0          0       0      0       0        0      0           0      362
+ZEROIZE      0          0       0      0       0        0      0           0      386
 IMPORT-512   1,191 + W  0       0      0       0        179    3 + W       0      3 + W
 IMPORT-768   1,771 + W  0       0      0       0        254    3 + W       0      3 + W
 IMPORT-1024  2,351 + W  0       0      0       0        329    3 + W       0      3 + W

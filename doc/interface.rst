@@ -1007,8 +1007,8 @@ While ``i_rst_n`` is low:
 
 After ``i_rst_n`` is released, every register has its reset value, every
 keyslot is empty and KEYBUS_LOCK is clear. The engine then runs the sweep,
-which writes zero to the keyslot stores, the polynomial banks and every working
-register that holds shares. STATUS.SWEEP is set while it runs. The sweep takes
+which writes zero to every word of the keyslot stores, the polynomial banks
+and every working register that holds shares. STATUS.SWEEP is set while it runs. The sweep takes
 a fixed number of cycles, at most 2,048.
 
 The AXI4-Lite port accepts accesses from the first cycle after reset, the

@@ -188,9 +188,9 @@ i_abort is dropped, so an IMPORT or OPEN issued in that cycle leaves its slot un
 A read in that cycle is taken, for the reason given under Masking and refresh.
 
 A zeroize clears the slot's valid bit, parameter set and policy in the cycle after the
-request, then writes zero to its secret words, its public region and its z flops. It
+request, then writes zero to its secret words, all 384 words of its public region and its z flops. It
 waits until every store is idle, so a read that was running at an i_abort finishes
-first. o_zeroize_busy is low again 362 cycles after a KS_ZEROIZE command when no other
+first. o_zeroize_busy is low again 386 cycles after a KS_ZEROIZE command when no other
 zeroize is pending. The host must hold the next job while o_zeroize_busy is high.
 
 A zeroize gives way to a command that needs any of the three stores. The command takes
@@ -201,7 +201,7 @@ while that zeroize runs. The slot's valid bit stays clear and o_zeroize_busy sta
 throughout, and a_zeroize_gives_way checks the hand-over.
 
 After i_rst_n every slot is empty, and the sweep zeroizes the five regions one after
-the other and clears K. o_sweep_done is set by the 1,805th rising edge with i_rst_n
+the other and clears K. o_sweep_done is set by the 1,925th rising edge with i_rst_n
 high, and no command may be issued before it.
 
 Timing
@@ -220,7 +220,7 @@ KS_READ_RHO  o_word word w in cycle 3 + w                10
 KS_READ_HEK  o_word word w in cycle 3 + w                10
 KS_KEY_OUT   o_key_mem_valid in cycle 3 (memory)         3
 KS_KEY_OUT   o_kb_valid from cycle 1 (key bus)           none
-KS_ZEROIZE   o_zeroize_busy low in cycle 362             362
+KS_ZEROIZE   o_zeroize_busy low in cycle 386             386
 ===========  ==========================================  ======
 
 n runs from 0 to 255 and w from 0 to 7, in natural order, and each stream's valid is

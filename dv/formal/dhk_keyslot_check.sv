@@ -272,7 +272,7 @@ module dhk_keyslot_check
   // ======================================================================
   // PROPERTIES
   // ======================================================================
-  localparam int unsigned ZERO_CYCLES = P_REGION_USED;  // cycles one region takes
+  localparam int unsigned ZERO_CYCLES = P_REGION_STRIDE;  // cycles one region takes
 
   logic p_open_invalid;
   logic p_valid_at_commit;

@@ -35,7 +35,6 @@ package dhk_keyslot_pkg;
   localparam int unsigned P_REGION_STRIDE = 384;
   localparam int unsigned P_RHO_OFFSET = K_MAX * P_WORDS_PER_POLY;  // 344
   localparam int unsigned P_HEK_OFFSET = P_RHO_OFFSET + 8;  // 352
-  localparam int unsigned P_REGION_USED = P_HEK_OFFSET + 8;  // 360
   localparam int unsigned SEED_WORDS = 8;  // 32-bit words of rho, H(ek) and z
 
   typedef logic [P_ADDR_W-1:0] p_addr_t;
@@ -65,7 +64,7 @@ package dhk_keyslot_pkg;
   localparam int KS_READ_T_FREE = 258;
   localparam int KS_READ_WORDS_FREE = 10;  // READ_Z, READ_RHO and READ_HEK
   localparam int KS_CONTROL_LATENCY = 1;  // OPEN, COMMIT and DISCARD
-  localparam int KS_ZEROIZE_LATENCY = 362;  // o_zeroize_busy low again
+  localparam int KS_ZEROIZE_LATENCY = 386;  // o_zeroize_busy low again
   localparam int KS_LOAD_DONE_AFTER_BEAT = 3;  // o_load_done after the last beat of a load
   localparam int KS_FILL_WORDS_DONE = 10;  // o_load_done of a fill whose words come in 1 to 8
   localparam int KS_READ_S_RES_START = 3;  // READ_S takes residues in cycles 3 to 258

@@ -45,7 +45,7 @@ module dhk_keyslot_public
   localparam int unsigned STEP_W = 9;
   localparam logic [STEP_W-1:0] READ_T_LAST = STEP_W'(N);
   localparam logic [STEP_W-1:0] READ_WORD_LAST = STEP_W'(SEED_WORDS);
-  localparam logic [STEP_W-1:0] ZERO_LAST = STEP_W'(P_REGION_USED - 1);
+  localparam logic [STEP_W-1:0] ZERO_LAST = STEP_W'(P_REGION_STRIDE - 1);
 
   // CONTROL STATE
   mode_e mode_r;

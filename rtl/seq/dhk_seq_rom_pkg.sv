@@ -173,7 +173,7 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
-        step_at.enable = {13'd362, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.enable = {13'd386, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
         step_at.keyslot = '{op: KS_ZEROIZE, scratch: 1'd0, poly: 2'd0};
       end
       11'd5: begin

@@ -639,7 +639,7 @@ class Bench {
     for (int i = 0; i < 4; ++i) step();
     t.i_rst_n = 1;
     reset_cycle_ = cycle_;
-    busy_from(0, cycle_ + 1805);  // keyslot sweep
+    busy_from(0, cycle_ + 1925);  // keyslot sweep
     issues_.clear();
     dma_done_.clear();
     dma_status_.clear();
@@ -881,7 +881,7 @@ class Bench {
         ks_key_done_[done] = 1;
         if (kb_timeout_) kb_timeout_at_ = done;
       }
-      if (s.rfind("ZEROIZE", 0) == 0 || s.rfind("DISCARD", 0) == 0) busy_from(now + 1, now + 362);
+      if (s.rfind("ZEROIZE", 0) == 0 || s.rfind("DISCARD", 0) == 0) busy_from(now + 1, now + 386);
     }
   }
 
@@ -947,7 +947,7 @@ long enable_length(const Issue& issue) {
       if (starts("READ_T")) return 258;
       if (starts("READ_Z") || starts("READ_HEK") || starts("READ_RHO")) return 10;
       if (starts("KEY_OUT")) return 0;
-      if (starts("ZEROIZE")) return 362;
+      if (starts("ZEROIZE")) return 386;
       if (starts("COMMIT") || starts("DISCARD") || starts("OPEN")) return 1;
       return 0;
     default:
@@ -1440,7 +1440,7 @@ void zeroize_job(Bench& b) {
   TB_CHECK(b.issues_.size() == 1 && b.issues_[0].unit == KEYSLOT && b.issues_[0].text == "ZEROIZE region=3" &&
                b.issues_[0].cycle == base,
            "zeroize: expected one KS_ZEROIZE of slot 3 at %ld", base);
-  TB_CHECK(b.job_done_.size() == 1 && b.job_done_[0] == base + 362 && b.job_status_[0] == ST_OK,
+  TB_CHECK(b.job_done_.size() == 1 && b.job_done_[0] == base + 386 && b.job_status_[0] == ST_OK,
            "zeroize: completion at %ld, expected %ld", b.job_done_.empty() ? -1L : b.job_done_[0], base + 362);
   check_enables(b, PSETS[0], "zeroize");
 }
