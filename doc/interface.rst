@@ -504,7 +504,8 @@ All count arithmetic below is modulo 2\ :sup:`16`.
      - software has written a descriptor and posts it (the doorbell)
    * - DESC_HEAD
      - engine
-     - the read data of a descriptor has been received
+     - the read data of a descriptor has been received. A fetch that gets an
+       error response does not advance it.
    * - COMP_COUNT
      - engine
      - a completion record is written (its write response received)
@@ -879,9 +880,11 @@ Output commit
 * The completion record is written only after every write response of the
   job's outputs has been received and, under the key-bus policy, the offer has
   been taken or withdrawn.
-* A job with any status other than OK writes no K. A job aborted after its K
-  burst started still reports ABORTED, and software must treat K as not
-  delivered.
+* A job that fails before its K burst writes no K.
+* A K burst that has started always finishes. If an abort, a soft reset or
+  ``i_rst_n`` lands after it started, a whole K can be in memory under an
+  ABORTED record, or under no record at all. Software must treat K as
+  delivered only when the record says OK.
 
 Ordering and shared resources
 -----------------------------
@@ -970,6 +973,10 @@ IRQ_ENABLE, IRQ_STATUS, KEYBUS_TIMEOUT and KEYBUS_LOCK keep their values.
 Keyslots are kept except as listed for abort. The first register access and
 doorbell after STATUS.BUSY falls are handled normally.
 
+A record burst issued before the soft reset still completes. It sets
+IRQ_STATUS.DONE (and ERROR if its status is not OK), and COMP_COUNT then
+returns to zero with the other counts.
+
 FATAL
 -----
 
@@ -984,6 +991,7 @@ puts the engine in FATAL.
   had passed its descriptor checks and is not yet committed, which is
   zeroized. After a write error on the record of such a job, its target is
   zeroized too.
+* A descriptor fetch that gets an error response does not advance DESC_HEAD.
 * STATUS.FATAL and IRQ_STATUS.FATAL are set.
 
 Only a soft reset or ``i_rst_n`` leaves FATAL.
