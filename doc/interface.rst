@@ -960,7 +960,8 @@ every descriptor taken by then. Descriptors taken afterwards run normally.
   well. Other slots are kept.
 * An aborted ZEROIZE therefore always leaves its slot zeroized and empty,
   never partly erased, although its record says ABORTED.
-* An abort with no job taken only zeroizes the named slots.
+* An abort with no job taken only zeroizes the named slots. They are empty
+  within 2,048 cycles of the CTRL write.
 
 Soft reset
 ----------

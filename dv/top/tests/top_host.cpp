@@ -229,6 +229,21 @@ class HostTest {
     jobs.import_ok(PSET, 2, keys[2].pair.dk);
   }
 
+  // ABORT WITH NO JOB TAKEN
+  // The named slot must be empty, and the erase finished, within 2,048 cycles of the write.
+  void abort_idle() {
+    const uint32_t mask = 0x4;
+    TB_CHECK(sw.slot_valid() == 0xF && (sw.status() & DHK_STATUS_BUSY_MASK) == 0, "engine not idle with four keys");
+    uint64_t start = bench.cycle;
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK | (mask << DHK_CTRL_ZEROIZE_SHIFT));
+    bool idle = bench.wait_for([&] { return (sw.status() & DHK_STATUS_BUSY_MASK) == 0; }, 2048,
+                               "end of the abort with no job");
+    std::printf("abort with no job: idle again after %lu cycles\n", (unsigned long)(bench.cycle - start));
+    TB_CHECK(idle && sw.slot_valid() == (0xFu & ~mask), "slots after an abort with no job: 0x%x", sw.slot_valid());
+    jobs.decaps(PSET, 2, Bytes(dhk::params(PSET).ct_bytes, 0x21), {}, DHK_ST_SLOT_EMPTY, "slot zeroized while idle");
+    jobs.import_ok(PSET, 2, keys[2].pair.dk);
+  }
+
   // SOFT RESET
   void soft_reset() {
     std::vector<Posted> posted;
@@ -382,7 +397,7 @@ TOP_TEST(top_host) {
   HostTest test(argc, argv);
   Bench& bench = test.bench;
   bench.plan({"sweep", "import_768_slots", "queue_depth", "completion_ring_full", "doorbell_after_idle",
-              "abort_queued", "slots_after_abort", "soft_reset", "reset_load_phase", "reset_compute_phase",
+              "abort_queued", "slots_after_abort", "abort_idle", "soft_reset", "reset_load_phase", "reset_compute_phase",
               "interrupt", "backpressure"});
   bench.begin_case("sweep");
   test.start();
@@ -396,6 +411,8 @@ TOP_TEST(top_host) {
   test.long_idle();
   bench.begin_case("abort_queued");
   test.abort_queued();
+  bench.begin_case("abort_idle");
+  test.abort_idle();
   bench.begin_case("soft_reset");
   test.soft_reset();
   bench.begin_case("reset_load_phase");
