@@ -200,6 +200,11 @@ of its mask at once, but the job runs on to its next barrier, so its reads can a
 while that zeroize runs. The slot's valid bit stays clear and o_zeroize_busy stays high
 throughout, and a_zeroize_gives_way checks the hand-over.
 
+A KEYGEN fill can arrive after an abort or discard has closed its load, because the job
+runs on to its next barrier. The fill is written as usual and its slot is queued for
+another zeroize, since the first one may already have finished. a_fill_invalid_slot
+checks that a fill never lands in a valid slot.
+
 After i_rst_n every slot is empty, and the sweep zeroizes the five regions one after
 the other and clears K. o_sweep_done is set by the 1,925th rising edge with i_rst_n
 high, and no command may be issued before it.

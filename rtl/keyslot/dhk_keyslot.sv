@@ -79,6 +79,7 @@ module dhk_keyslot
   logic cmd_fill_t;
   logic cmd_fill_rho;
   logic cmd_fill_hek;
+  logic cmd_fill_slot;  // a KEYGEN fill of slot key material
   logic cmd_fill_z;
   logic cmd_commit;
   logic cmd_discard;
@@ -101,6 +102,8 @@ module dhk_keyslot
   assign cmd_fill_rho = cmd_take && i_cmd.op == KS_FILL_RHO;
   assign cmd_fill_hek = cmd_take && i_cmd.op == KS_FILL_HEK;
   assign cmd_fill_z = cmd_take && i_cmd.op == KS_FILL_Z;
+  assign cmd_fill_slot = cmd_fill_s || cmd_fill_z
+      || ((cmd_fill_t || cmd_fill_rho || cmd_fill_hek) && i_cmd.region != REGION_SCRATCH);
   assign cmd_commit = cmd_take && i_cmd.op == KS_COMMIT;
   assign cmd_discard = cmd_take && i_cmd.op == KS_DISCARD;
   assign cmd_zeroize = cmd_take && i_cmd.op == KS_ZEROIZE;
@@ -400,6 +403,13 @@ module dhk_keyslot
     if (cmd_zeroize || cmd_discard) begin
       zero_pending_nxt[region_t'(cmd_slot)] = 1'b1;
     end
+
+    // A KEYGEN runs on to its next barrier after an abort has closed its load, so a fill
+    // can still arrive. It is written like any other, and its slot is zeroized again after
+    // it, because the zeroize of the abort may already have finished.
+    if (cmd_fill_slot && !(loading_r && cmd_slot == load_slot_r)) begin
+      zero_pending_nxt[region_t'(cmd_slot)] = 1'b1;
+    end
     if (i_abort) begin
       zero_pending_nxt[KEYSLOTS-1:0] = zero_pending_nxt[KEYSLOTS-1:0] | i_abort_zeroize;
     end
@@ -619,9 +629,10 @@ module dhk_keyslot
 
   a_fill_open_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_fill_s || cmd_fill_z
-      || ((cmd_fill_t || cmd_fill_rho || cmd_fill_hek) && i_cmd.region != REGION_SCRATCH)
-      |-> loading_r && !load_import_r && cmd_slot == load_slot_r);
+      cmd_fill_slot && loading_r |-> !load_import_r && cmd_slot == load_slot_r);
+
+  a_fill_invalid_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_fill_slot |-> !valid_r[cmd_slot]);
 
   a_one_hash_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
