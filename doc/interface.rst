@@ -504,7 +504,8 @@ All count arithmetic below is modulo 2\ :sup:`16`.
      - software has written a descriptor and posts it (the doorbell)
    * - DESC_HEAD
      - engine
-     - the read data of a descriptor has been received
+     - the read data of a descriptor has been received. A fetch that gets an
+       error response does not advance it.
    * - COMP_COUNT
      - engine
      - a completion record is written (its write response received)
@@ -854,12 +855,19 @@ Slot state on IMPORT and KEYGEN
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The target slot's valid bit is cleared once the descriptor checks have
-passed, as the load phase starts. From that point any ending other than OK
-(an error, an abort or a soft reset) leaves the slot zeroized and empty. A job
-refused by the descriptor checks, or aborted while still queued, leaves the
-slot as it was, unless the abort's zeroize mask names it. The slot becomes
-valid only when the job ends OK. For KEYGEN that is after the ek write
-responses have returned OKAY.
+passed, as the load phase starts. A job refused by the descriptor checks, or
+aborted while still queued, leaves the slot as it was, unless the abort's
+zeroize mask names it.
+
+The job is committed when its completion record is issued with status OK. Its
+key may be loaded into the slot before then, but any event that lands before
+the commit (an error, an abort, a soft reset, or FATAL from a descriptor
+fetch) leaves the slot zeroized and empty, and so does a write error on the
+record itself. An abort or soft reset after the commit keeps the slot, and
+the record says OK. STATUS.SLOT_VALID can therefore be read as 1 between the
+end of the output phase and the record, and software must judge the slot by
+the record. For KEYGEN the key is loaded only after the ek write responses
+have returned OKAY.
 
 Output commit
 ~~~~~~~~~~~~~
@@ -872,9 +880,11 @@ Output commit
 * The completion record is written only after every write response of the
   job's outputs has been received and, under the key-bus policy, the offer has
   been taken or withdrawn.
-* A job with any status other than OK writes no K. A job aborted after its K
-  burst started still reports ABORTED, and software must treat K as not
-  delivered.
+* A job that fails before its K burst writes no K.
+* A K burst that has started always finishes. If an abort, a soft reset or
+  ``i_rst_n`` lands after it started, a whole K can be in memory under an
+  ABORTED record, or under no record at all. Software must treat K as
+  delivered only when the record says OK.
 
 Ordering and shared resources
 -----------------------------
@@ -942,11 +952,16 @@ every descriptor taken by then. Descriptors taken afterwards run normally.
   issued complete, and a K burst that has started finishes, so K is either
   fully written or not written at all. A key-bus offer is withdrawn.
 * The running job and every queued job then complete in ring order as
-  ABORTED.
+  ABORTED. A job whose record burst has already been issued is not covered,
+  and its record keeps its status, OK included.
 * The slots named in the zeroize mask are zeroized and made empty after the
-  running job has stopped. The target of a running IMPORT or KEYGEN that had
-  passed its descriptor checks is zeroized as well. Other slots are kept.
-* An abort with no job taken only zeroizes the named slots.
+  running job has stopped. The target of an IMPORT, KEYGEN or ZEROIZE that
+  had passed its descriptor checks and is not yet committed is zeroized as
+  well. Other slots are kept.
+* An aborted ZEROIZE therefore always leaves its slot zeroized and empty,
+  never partly erased, although its record says ABORTED.
+* An abort with no job taken only zeroizes the named slots. They are empty
+  within 2,048 cycles of the CTRL write.
 
 Soft reset
 ----------
@@ -959,6 +974,10 @@ IRQ_ENABLE, IRQ_STATUS, KEYBUS_TIMEOUT and KEYBUS_LOCK keep their values.
 Keyslots are kept except as listed for abort. The first register access and
 doorbell after STATUS.BUSY falls are handled normally.
 
+A record burst issued before the soft reset still completes. It sets
+IRQ_STATUS.DONE (and ERROR if its status is not OK), and COMP_COUNT then
+returns to zero with the other counts.
+
 FATAL
 -----
 
@@ -969,8 +988,11 @@ puts the engine in FATAL.
   started K burst finishes. A key-bus offer is withdrawn.
 * No further records are written and no further descriptors are taken. The
   pending descriptors get no record and STATUS.QUEUED reads zero.
-* Keyslots are kept, except the target of a running IMPORT or KEYGEN that had
-  passed its descriptor checks, which is zeroized.
+* Keyslots are kept, except the target of an IMPORT, KEYGEN or ZEROIZE that
+  had passed its descriptor checks and is not yet committed, which is
+  zeroized. After a write error on the record of such a job, its target is
+  zeroized too.
+* A descriptor fetch that gets an error response does not advance DESC_HEAD.
 * STATUS.FATAL and IRQ_STATUS.FATAL are set.
 
 Only a soft reset or ``i_rst_n`` leaves FATAL.
@@ -994,8 +1016,8 @@ While ``i_rst_n`` is low:
 
 After ``i_rst_n`` is released, every register has its reset value, every
 keyslot is empty and KEYBUS_LOCK is clear. The engine then runs the sweep,
-which writes zero to the keyslot stores, the polynomial banks and every working
-register that holds shares. STATUS.SWEEP is set while it runs. The sweep takes
+which writes zero to every word of the keyslot stores, the polynomial banks
+and every working register that holds shares. STATUS.SWEEP is set while it runs. The sweep takes
 a fixed number of cycles, at most 2,048.
 
 The AXI4-Lite port accepts accesses from the first cycle after reset, the

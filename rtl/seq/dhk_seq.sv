@@ -230,7 +230,7 @@ module dhk_seq
   assign step = step_at(pc_r);
   assign ctrl_request = i_ctrl_valid && !ctrl_guard_r;
   assign clear_start = mode_r == MODE_DRAIN && drain_ready;
-  assign stop = mode_r == MODE_RUN && (failed_r || ctrl_request)
+  assign stop = mode_r == MODE_RUN && (failed_r || error_now || ctrl_request)
       && step.barrier && (!step_live_r || (step_end && !step_last_r));
   assign fetch = running && (!step_live_r || (step_end && !step_last_r)) && !stop;
   assign program_end = running && ((step_live_r && step_end && step_last_r) || stop);
@@ -241,7 +241,6 @@ module dhk_seq
       step_enabled = job_active_r && (job_r.opcode == OP_IMPORT || job_r.opcode == OP_KEYGEN)
           && (failed_r || ctrl_r);
       COND_MEMORY: step_enabled = job_r.policy == POLICY_MEMORY;
-      COND_KEYBUS: step_enabled = job_r.policy == POLICY_KEYBUS;
       default: step_enabled = 1'b1;
     endcase
   end
@@ -398,7 +397,8 @@ module dhk_seq
     if (rng_pending_r || draw || drew_r) o_unit_en[UNIT_RNG] = 1'b1;
     // The keyslot may be gated when an abort arrives, and it must see the abort to start
     // the zeroize of its mask.
-    if (ks_pending_r || i_ks_busy || o_ks_abort || mode_r == MODE_SWEEP) o_unit_en[UNIT_KEYSLOT] = 1'b1;
+    if (ks_pending_r || i_ks_busy || o_ks_abort || mode_r == MODE_SWEEP)
+      o_unit_en[UNIT_KEYSLOT] = 1'b1;
   end
 
   // ======================================================================

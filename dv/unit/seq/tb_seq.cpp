@@ -156,8 +156,10 @@ long hash_latency(const ParamSet& p) {
   return absorb + 24;
 }
 
-Segment& load_with_reseed(Listing& l, const char* part, uint32_t addr) {
+// An IMPORT opens its slot in the first cycle of the load
+Segment& load_with_reseed(Listing& l, const char* part, uint32_t addr, int open_slot = -1) {
   Segment& s = l.add(AFTER_DMA);
+  if (open_slot >= 0) put(s, 0, KEYSLOT, fmt("OPEN region=%d", open_slot));
   put(s, 0, RNG, "RESEED");
   put(s, 1, DMA, load_text(part, addr));
   s.last_step = 1;
@@ -168,7 +170,7 @@ Segment& load_with_reseed(Listing& l, const char* part, uint32_t addr) {
 Listing import_listing(const Job& job) {
   const ParamSet& p = PSETS[job.pset];
   Listing l;
-  load_with_reseed(l, "DK_S", job.in_addr);
+  load_with_reseed(l, "DK_S", job.in_addr, job.slot);
 
   // s, one stream a polynomial from buffer word 24 j
   Segment& s = l.add(AFTER_DMA);
@@ -637,7 +639,7 @@ class Bench {
     for (int i = 0; i < 4; ++i) step();
     t.i_rst_n = 1;
     reset_cycle_ = cycle_;
-    busy_from(0, cycle_ + 1805);  // keyslot sweep
+    busy_from(0, cycle_ + 1925);  // keyslot sweep
     issues_.clear();
     dma_done_.clear();
     dma_status_.clear();
@@ -879,7 +881,7 @@ class Bench {
         ks_key_done_[done] = 1;
         if (kb_timeout_) kb_timeout_at_ = done;
       }
-      if (s.rfind("ZEROIZE", 0) == 0 || s.rfind("DISCARD", 0) == 0) busy_from(now + 1, now + 362);
+      if (s.rfind("ZEROIZE", 0) == 0 || s.rfind("DISCARD", 0) == 0) busy_from(now + 1, now + 386);
     }
   }
 
@@ -945,7 +947,7 @@ long enable_length(const Issue& issue) {
       if (starts("READ_T")) return 258;
       if (starts("READ_Z") || starts("READ_HEK") || starts("READ_RHO")) return 10;
       if (starts("KEY_OUT")) return 0;
-      if (starts("ZEROIZE")) return 362;
+      if (starts("ZEROIZE")) return 386;
       if (starts("COMMIT") || starts("DISCARD") || starts("OPEN")) return 1;
       return 0;
     default:
@@ -1030,6 +1032,10 @@ void check_enables(Bench& b, const ParamSet& p, const char* name) {
   }
   for (long c = base; c < base + n; ++c) {
     if (b.ks_busy(c)) want[c - base] |= 1u << KEYSLOT;
+  }
+  // dhk_keyslot is clocked in the cycle of its abort, which it may meet while gated
+  for (long request : b.ks_abort_) {
+    if (request >= base && request < base + n) want[request - base] |= 1u << KEYSLOT;
   }
   // dhk_rng in every allocation cycle and the cycle after it
   if (b.alloc_before_ != 0 && n > 0) want[0] |= 1u << RNG;
@@ -1434,7 +1440,7 @@ void zeroize_job(Bench& b) {
   TB_CHECK(b.issues_.size() == 1 && b.issues_[0].unit == KEYSLOT && b.issues_[0].text == "ZEROIZE region=3" &&
                b.issues_[0].cycle == base,
            "zeroize: expected one KS_ZEROIZE of slot 3 at %ld", base);
-  TB_CHECK(b.job_done_.size() == 1 && b.job_done_[0] == base + 362 && b.job_status_[0] == ST_OK,
+  TB_CHECK(b.job_done_.size() == 1 && b.job_done_[0] == base + 386 && b.job_status_[0] == ST_OK,
            "zeroize: completion at %ld, expected %ld", b.job_done_.empty() ? -1L : b.job_done_[0], base + 362);
   check_enables(b, PSETS[0], "zeroize");
 }
