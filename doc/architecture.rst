@@ -196,11 +196,17 @@ every input of the gadget in the combinational cone of that wire, and a probe on
 register input is the same as a probe on the logic that drives it. The adversary places
 two probes. Residues are uniform mod q and each is used by one gadget evaluation. The
 operands of a conversion are a Boolean sharing (x_0, x_1, x_2) of a bit x, produced by
-HPC2 gadgets and share-wise XORs. Transitions are not part of this argument. Note that
-both gadgets in a conversion rely on fresh residues in every cycle in which an operand
-changes, including the cycle in which the operands fall to zero after the last
-coefficient of a run. A residue held into that cycle would let a transition show a
-refreshed share next to its residue.
+HPC2 gadgets and share-wise XORs. Transitions are not part of this argument, with one
+exception that the RTL settles. A residue held while an operand changes would let a
+transition on the two step-2 product registers show s_2 P_0 and s_2 M_1, which gives x
+whenever x_0 ^ x_1 = 1. The draws of a run end CBD_DRAW_TAIL (10) cycles after the last
+extraction, before the step-2 operands of the last coefficient fall to zero, and after
+the last draw the popcount gadgets still turn out new sharings of zero, which changed the
+conversion operands under a held draw in the idle part of the cbd test. dhk_cbd therefore
+forces the operands and the residues of each step to zero together outside the two cycles
+in which the step holds a coefficient, so a held residue only ever meets a zero operand,
+and every coefficient enters each step with a draw that no earlier coefficient used.
+Assertions in dhk_cbd check both rules (unit notes of dhk_cbd, randomness).
 
 The argument repeatedly uses one rule: a value u + rho, or s (u + rho) with s in
 {1, q - 1}, where rho is a residue that no other observed value contains, is uniform and

@@ -133,6 +133,34 @@ bits in each of its windows. A coefficient costs 12 Boolean bits and 18 residues
 fresh bits at 14.8 bits a residue. A message bit reads lanes 0 to 5 only (88.8 bits),
 but the draw still takes 18 residues.
 
+Each window gates its inputs. The gadget fresh bits and the conversion residues are ANDed
+with the token of their window (valid_r), and so are the conversion operands, so outside a
+window both sides are zero. Without the gate the popcount outputs keep changing after the
+last draw of a run, because a gadget with zero operands still outputs a sharing of zero
+made from its fresh bits, and the conversion operands would then change under a held
+residue. Note that the gating costs AND gates only and leaves the 21-cycle latency
+unchanged.
+
+dhk_rng replaces all 18 residues at a draw, so an i_res equal to the one before is a held
+draw. Four assertions check the windows in every simulation that contains the unit:
+
+=========================  ============================================================
+Assertion                  Rule
+=========================  ============================================================
+a_fresh_residues_first     i_res differs from the cycle before when a coefficient
+                           enters step 1 (E + 5)
+a_fresh_residues_second    the same when it enters step 2 (E + 11)
+a_held_draw_first          with a held draw inside a step 1 window, the operands of
+                           every conversion are unchanged
+a_held_draw_second         the same for the operands of step 2
+=========================  ============================================================
+
+A fresh draw equal to the held one would fire the first two, with probability
+q^-18. The gadget fresh bits are 12 bits wide, too few to tell a held draw from a fresh
+one by value, so their windows are covered by the gating and the rng_cbd test only. With
+the gates of the popcount and step 1 removed, the cbd test stops at a_held_draw_first in
+the idle check at its end.
+
 Ports
 -----
 

@@ -156,7 +156,17 @@ module dhk_cbd
   end
 
   // POPCOUNT OF SIX BITS
-  // maj(a, b, c) = ((a ^ b) & (b ^ c)) ^ b, one gadget each.
+  // maj(a, b, c) = ((a ^ b) & (b ^ c)) ^ b, one gadget each. Fresh bits are forced to zero
+  // outside the two cycles in which a gadget holds a coefficient, as its operands are, so a
+  // held draw never meets an operand change. The second level then sees zero shares too.
+  logic carry_en;
+  logic high_en;
+  logic [CBD_RAND_W-1:0] gadget_rand;
+
+  assign carry_en = valid_r[0] || valid_r[1];
+  assign high_en = valid_r[2] || valid_r[3];
+  assign gadget_rand = i_rand & {{3{high_en}}, {(CBD_RAND_W - 3) {carry_en}}};
+
   bit_sh_t x_sum;
   bit_sh_t y_sum;
   bit_sh_t x_carry_and;
@@ -174,7 +184,7 @@ module dhk_cbd
       .i_clk (i_clk),
       .i_a   (x_r[0] ^ x_r[1]),
       .i_b   (x_r[1] ^ x_r[2]),
-      .i_rand(i_rand[2:0]),
+      .i_rand(gadget_rand[2:0]),
       .o_c   (x_carry_and)
   );
 
@@ -182,7 +192,7 @@ module dhk_cbd
       .i_clk (i_clk),
       .i_a   (y_r[0] ^ y_r[1]),
       .i_b   (y_r[1] ^ y_r[2]),
-      .i_rand(i_rand[5:3]),
+      .i_rand(gadget_rand[5:3]),
       .o_c   (y_carry_and)
   );
 
@@ -190,7 +200,7 @@ module dhk_cbd
       .i_clk (i_clk),
       .i_a   (x_sum),
       .i_b   (y_sum),
-      .i_rand(i_rand[8:6]),
+      .i_rand(gadget_rand[8:6]),
       .o_c   (low_carry)
   );
 
@@ -220,7 +230,7 @@ module dhk_cbd
       .i_clk (i_clk),
       .i_a   (x_carry ^ y_carry),
       .i_b   (y_carry ^ low_carry),
-      .i_rand(i_rand[11:9]),
+      .i_rand(gadget_rand[11:9]),
       .o_c   (high_and)
   );
 
@@ -238,11 +248,22 @@ module dhk_cbd
   assign value[2] = high_and ^ y_carry_r[1];
 
   // BOOLEAN TO ARITHMETIC
+  // Each step holds a coefficient for two cycles, from its offset after the extraction.
+  localparam int unsigned FIRST_AT = OFFSET_B2A;
+  localparam int unsigned SECOND_AT = OFFSET_B2A + MUL_ARITH_LATENCY + 1;
+
   coef_sh_t converted[VALUE_BITS];
+  logic b2a_first_en;
+  logic b2a_second_en;
+
+  assign b2a_first_en = valid_r[FIRST_AT] || valid_r[FIRST_AT+1];
+  assign b2a_second_en = valid_r[SECOND_AT] || valid_r[SECOND_AT+1];
 
   for (genvar b = 0; b < VALUE_BITS; b++) begin : g_b2a
     dhk_cbd_b2a u_b2a (
         .i_clk        (i_clk),
+        .i_first_en   (b2a_first_en),
+        .i_second_en  (b2a_second_en),
         .i_x          (value[b]),
         .i_rand_first (i_res[B2A_RES*b+:B2A_RES_FIRST]),
         .i_rand_second(i_res[B2A_RES*b+B2A_RES_FIRST+:B2A_RES_SECOND]),
@@ -354,6 +375,29 @@ module dhk_cbd
   a_first_extract :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cmd_accept |-> ##CBD_FIRST_EXTRACT run_r && !phase_r ##1 phase_r);
+
+  // FRESH DRAWS
+  // A draw replaces every residue at once, so an unchanged i_res is a held draw. Every
+  // coefficient must enter each conversion step with a draw it is the first to use, and a held
+  // draw must not meet a change of the gated operands.
+  a_fresh_residues_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[FIRST_AT] |-> i_res != $past(i_res));
+  a_fresh_residues_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      valid_r[SECOND_AT] |-> i_res != $past(i_res));
+
+  for (genvar b = 0; b < VALUE_BITS; b++) begin : g_draw_check
+    a_held_draw_first :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        b2a_first_en && $past(b2a_first_en) && i_res == $past(i_res) |->
+        value[b] == $past(value[b]));
+    a_held_draw_second :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        b2a_second_en && $past(b2a_second_en) && i_res == $past(i_res) |->
+        {g_b2a[b].u_b2a.middle_r, g_b2a[b].u_b2a.second_b} ==
+        $past({g_b2a[b].u_b2a.middle_r, g_b2a[b].u_b2a.second_b}));
+  end
 `endif
 
 endmodule

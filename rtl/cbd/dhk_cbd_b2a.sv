@@ -4,6 +4,8 @@ module dhk_cbd_b2a
   import dhk_cbd_pkg::*;
 (
     input  logic                          i_clk,
+    input  logic                          i_first_en,     // i_x holds a coefficient
+    input  logic                          i_second_en,    // step 2 holds a coefficient
     input  bit_sh_t                       i_x,
     input  coef_t    [ B2A_RES_FIRST-1:0] i_rand_first,   // with i_x
     input  coef_t    [B2A_RES_SECOND-1:0] i_rand_second,  // six cycles after i_x
@@ -13,14 +15,32 @@ module dhk_cbd_b2a
   localparam int unsigned SECOND_IN = MUL_ARITH_LATENCY + 1;
   localparam int unsigned SECOND_ADD = 2 * MUL_ARITH_LATENCY + 1;
 
+  // GATING
+  // Operands and residues of each step are forced to zero together outside its windows, so
+  // a held draw never meets an operand that changes under it. Step 2 operands are zero then
+  // because step 1 produced them from zero shares and zero residues.
+  bit_sh_t x;
+  coef_t [B2A_RES_FIRST-1:0] rand_first;
+  coef_t [B2A_RES_SECOND-1:0] rand_second;
+
+  assign x = i_x & {SHARES{i_first_en}};
+
+  for (genvar r = 0; r < B2A_RES_FIRST; r++) begin : g_rand_first
+    assign rand_first[r] = i_rand_first[r] & {COEF_W{i_first_en}};
+  end
+
+  for (genvar r = 0; r < B2A_RES_SECOND; r++) begin : g_rand_second
+    assign rand_second[r] = i_rand_second[r] & {COEF_W{i_second_en}};
+  end
+
   // SHARE DELAYS
   // Shares 1 and 2 wait in their own domains for the step that folds them in.
   logic x1_delay_r[MUL_ARITH_LATENCY];
   logic x2_delay_r[SECOND_ADD];
 
   always_ff @(posedge i_clk) begin
-    x1_delay_r[0] <= i_x[1];
-    x2_delay_r[0] <= i_x[2];
+    x1_delay_r[0] <= x[1];
+    x2_delay_r[0] <= x[2];
     for (int s = 1; s < MUL_ARITH_LATENCY; s++) begin
       x1_delay_r[s] <= x1_delay_r[s-1];
     end
@@ -35,8 +55,8 @@ module dhk_cbd_b2a
   coef_t first_b;
   coef_t [1:0] first_c;
 
-  assign first_a[0] = coef_t'(i_x[0]);
-  assign first_b = i_x[1] ? coef_t'(Q - 1) : coef_t'(1);
+  assign first_a[0] = coef_t'(x[0]);
+  assign first_b = x[1] ? coef_t'(Q - 1) : coef_t'(1);
 
   dhk_mul_arith #(
       .OPERAND_DOMAIN(1)
@@ -44,7 +64,7 @@ module dhk_cbd_b2a
       .i_clk (i_clk),
       .i_a   (first_a),
       .i_b   (first_b),
-      .i_rand(i_rand_first),
+      .i_rand(rand_first),
       .o_c   (first_c)
   );
 
@@ -74,7 +94,7 @@ module dhk_cbd_b2a
       .i_clk (i_clk),
       .i_a   (middle_r),
       .i_b   (second_b),
-      .i_rand(i_rand_second),
+      .i_rand(rand_second),
       .o_c   (second_c)
   );
 
