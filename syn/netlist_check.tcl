@@ -380,17 +380,39 @@ log "check b: [llength [concat $out_share(0) $out_share(1) $out_share(2)]] outpu
 # CHECK C: NO CELL SEES TWO SHARES
 # The forward cones of the share sources (input ports and gadget outputs), stopped at the
 # inputs of gadgets and share gates, must be disjoint, so no ordinary cell or register
-# combines two shares.
-set errors_c 0
-foreach share {0 1 2} {
-  select -set forward$share @source$share %co*$stop
+# combines two shares. Yosys expands a cone one level a pass over the whole module, which
+# did not finish at dhk_top, so the cones are traced in one pass by netlist_cones.py on a
+# JSON copy of the netlist.
+set work [file join $::env(TMPDIR) "netlist_check_[pid]"]
+file mkdir $work
+proc write_list {path list} {
+  set handle [open $path w]
+  puts $handle [join $list "\n"]
+  close $handle
 }
-foreach {first second} {0 1 0 2 1 2} {
-  set hits [names @forward$first @forward$second %i @stop_cells %d]
-  if {[llength $hits] > 0} {
-    log -stderr "shares $first and $second meet at [lrange $hits 0 5]"
-    incr errors_c
+write_list $work/stop.txt [names @stop_cells]
+foreach share {0 1 2} {
+  write_list $work/source$share.txt [names @source$share w:* %i]
+}
+write_json $work/netlist.json
+if {[catch {exec python3 syn/netlist_cones.py \
+      $work/netlist.json $top $work/stop.txt $work/source0.txt $work/source1.txt \
+      $work/source2.txt} cones]} {
+  fail "netlist_cones.py failed: [string range $cones 0 400]"
+}
+file delete -force $work
+set errors_c -1
+foreach line [split $cones "\n"] {
+  if {[regexp {^errors (\d+)$} $line -> number]} {
+    set errors_c $number
+  } elseif {[string match "shares *" $line]} {
+    log -stderr $line
+  } else {
+    log $line
   }
+}
+if {$errors_c < 0} {
+  fail "netlist_cones.py gave no error count"
 }
 log "check c: $errors_c errors"
 
