@@ -47,7 +47,8 @@ Design weaknesses
   ``dhk_mul_arith`` are our own construction. Their second-order argument
   (architecture notes, probing arguments) was made by hand over pairs of
   glitch-extended probes and has not been checked with a leakage tool or
-  against a published proof. It does not cover transitions.
+  against a published proof. Of the transition effects it covers only a held
+  residue meeting an operand change, which ``dhk_cbd`` gates out and asserts.
 * The message conversion takes 18 residues a bit although it uses six, and the
   key selection of ``dhk_pams`` draws 936 bits against 768 in the original
   budget. The decapsulation total stays under 3,000,000.

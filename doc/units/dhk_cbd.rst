@@ -158,8 +158,7 @@ a_held_draw_second         the same for the operands of step 2
 A fresh draw equal to the held one would fire the first two, with probability
 q^-18. The gadget fresh bits are 12 bits wide, too few to tell a held draw from a fresh
 one by value, so their windows are covered by the gating and the rng_cbd test only. With
-the gates of the popcount and step 1 removed, the cbd test stops at a_held_draw_first in
-the idle check at its end.
+the gates of the popcount and step 1 removed, the cbd test stops at a_held_draw_first.
 
 Ports
 -----
