@@ -19,7 +19,7 @@ VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique 
 .PHONY: all ci lint elab test formal mutants seq-rom seq-enables clean
 all: lint elab test
 
-# The test count closes the output, so the tests run last.
+# The test count closes the output, so the tests run last. make test checks coverage before it.
 ci:
 	$(MAKE) lint elab formal
 	$(MAKE) mutants
@@ -66,9 +66,22 @@ $(BUILD)/elab/%.ok: rtl/filelists/%.f $(RTL_SRC) syn/elab.tcl
 	@touch $@
 
 # TESTS
+# Every simulator is built once with line, branch and cover-property counts. Each run writes its
+# counts next to its log, and the coverage report runs ahead of the closing count, so a shortfall
+# fails make test as well.
+COV_MIN := 90
+COV_WAIVERS := dv/coverage/waivers.vlt $(BUILD)/coverage/assertions.vlt
+COV_VFLAGS := $(VFLAGS) --coverage-line --coverage-user $(abspath $(COV_WAIVERS))
+COV_TESTS := $(UNIT_TESTS) $(addprefix top/,$(TOP_TESTS))
+
+# A bind to a module that a unit build lacks is ignored, so every build takes the unit points.
+UNIT_COVER_POINTS := $(filter-out dv/coverage/dhk_cover_top.sv,$(wildcard dv/coverage/dhk_cover_*.sv))
+TOP_COVER_POINTS := $(UNIT_COVER_POINTS) dv/coverage/dhk_cover_top.sv
+
 test: $(addprefix $(BUILD)/unit/,$(addsuffix /sim,$(UNIT_TESTS))) \
       $(addprefix $(BUILD)/model/,$(MODEL_TESTS)) $(BUILD)/top/sim
-	dv/run_tests.sh $(BUILD) $(UNIT_TESTS) $(addprefix model/,$(MODEL_TESTS)) $(addprefix top/,$(TOP_TESTS))
+	dv/run_tests.sh --coverage $(COV_MIN) $(BUILD) $(UNIT_TESTS) $(addprefix model/,$(MODEL_TESTS)) \
+		$(addprefix top/,$(TOP_TESTS))
 
 TB_SRC := $(wildcard dv/common/*.h dv/top/*.h dv/top/*.cpp dv/model/*.h)
 TOP_TB_SRC := dv/top/main.cpp $(wildcard dv/top/tests/*.cpp)
@@ -79,14 +92,15 @@ TOP_TB_SRC := dv/top/main.cpp $(wildcard dv/top/tests/*.cpp)
 # recombine shares where they live inside the units.
 TOP_MODEL := $(BUILD)/top/model
 VERILATOR_INCLUDE := $(shell verilator --getenv VERILATOR_ROOT)/include
-TOP_CXXFLAGS := $(CXXFLAGS) -I$(CURDIR)/dv/top -I$(TOP_MODEL) -I$(VERILATOR_INCLUDE) -I$(VERILATOR_INCLUDE)/vltstd
+TOP_CXXFLAGS := $(CXXFLAGS) -DVM_COVERAGE=1 -I$(CURDIR)/dv/top -I$(TOP_MODEL) -I$(VERILATOR_INCLUDE) -I$(VERILATOR_INCLUDE)/vltstd
 TOP_OBJS := $(addprefix $(BUILD)/top/obj/,$(addsuffix .o,$(basename $(notdir $(TOP_TB_SRC) $(MODEL_SRC)))))
 vpath %.cpp dv/top dv/top/tests dv/model
 
-$(TOP_MODEL)/libVdhk_top.a: dv/top/boundary.vlt $(RTL_SRC)
+$(TOP_MODEL)/libVdhk_top.a: dv/top/boundary.vlt $(COV_WAIVERS) $(TOP_COVER_POINTS) $(RTL_SRC)
 	@mkdir -p $(TOP_MODEL)
-	verilator $(filter-out --exe,$(VFLAGS)) -j 4 -f rtl/filelists/dhk_top.f --top-module dhk_top --public-flat-rw \
-		dv/top/boundary.vlt -Mdir $(TOP_MODEL) > $(TOP_MODEL)/build.log 2>&1 || { tail -40 $(TOP_MODEL)/build.log; exit 1; }
+	verilator $(filter-out --exe,$(COV_VFLAGS)) -j 4 -f rtl/filelists/dhk_top.f $(TOP_COVER_POINTS) \
+		--top-module dhk_top --public-flat-rw dv/top/boundary.vlt -Mdir $(TOP_MODEL) > $(TOP_MODEL)/build.log 2>&1 \
+		|| { tail -40 $(TOP_MODEL)/build.log; exit 1; }
 
 $(BUILD)/top/obj/%.o: %.cpp $(TB_SRC) $(TOP_MODEL)/libVdhk_top.a
 	@mkdir -p $(dir $@)
@@ -96,9 +110,10 @@ $(BUILD)/top/sim: $(TOP_OBJS) $(TOP_MODEL)/libVdhk_top.a
 	$(CXX) -o $@ $(TOP_OBJS) $(TOP_MODEL)/libVdhk_top.a $(TOP_MODEL)/libverilated.a -lcrypto -pthread -latomic
 
 .SECONDEXPANSION:
-$(BUILD)/unit/%/sim: dv/unit/%/files.f $$(wildcard dv/unit/$$*/*) $(MODEL_SRC) $(TB_SRC) $(RTL_SRC)
+$(BUILD)/unit/%/sim: dv/unit/%/files.f $(COV_WAIVERS) $(UNIT_COVER_POINTS) $$(wildcard dv/unit/$$*/*) \
+		$(MODEL_SRC) $(TB_SRC) $(RTL_SRC)
 	@mkdir -p $(dir $@)
-	verilator $(VFLAGS) -f dv/unit/$*/files.f \
+	verilator $(COV_VFLAGS) -f dv/unit/$*/files.f $(UNIT_COVER_POINTS) \
 		$(abspath $(wildcard dv/unit/$*/*.cpp) $(MODEL_SRC)) \
 		-CFLAGS "$(CXXFLAGS)" -LDFLAGS -lcrypto -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 \
 		|| { tail -40 $(dir $@)build.log; exit 1; }
@@ -116,52 +131,20 @@ mutants:
 	dv/mutants/run_mutants.sh $(BUILD)/mutants
 
 # COVERAGE
-# Every unit test and the top-level simulator are rebuilt with line and branch coverage and run
-# on their seeds from make test. The counts are merged by source position, so a statement or a
-# branch arm counts as covered when any test reaches it in any instance.
-COV := $(BUILD)/coverage
-COV_MIN := 90
-COV_WAIVERS := dv/coverage/waivers.vlt $(COV)/assertions.vlt
-COV_VFLAGS := $(VFLAGS) --coverage-line $(abspath $(COV_WAIVERS))
-COV_TOP_MODEL := $(COV)/top/model
-COV_TOP_CXXFLAGS := $(CXXFLAGS) -DVM_COVERAGE=1 -I$(CURDIR)/dv/top -I$(COV_TOP_MODEL) \
-	-I$(VERILATOR_INCLUDE) -I$(VERILATOR_INCLUDE)/vltstd
-COV_TOP_OBJS := $(addprefix $(COV)/top/obj/,$(addsuffix .o,$(basename $(notdir $(TOP_TB_SRC) $(MODEL_SRC)))))
-COV_TESTS := $(UNIT_TESTS) $(addprefix top/,$(TOP_TESTS))
-
+# make test leaves the counts of every run in $(BUILD)/logs, and this target reports from them
+# again. Counts are merged by source position, so a statement, a branch arm or a cover property
+# counts as covered when any test reaches it in any instance.
 .PHONY: coverage
-coverage: $(addprefix $(COV)/unit/,$(addsuffix /sim,$(UNIT_TESTS))) $(COV)/top/sim
-	rm -f $(COV)/logs/*.dat
-	dv/run_tests.sh $(COV) $(COV_TESTS)
-	dv/coverage/report.sh $(COV) $(COV_MIN) $(COV_TESTS)
+coverage:
+	dv/coverage/report.sh $(BUILD) $(COV_MIN) $(COV_TESTS)
 
 # Code between `ifndef SYNTHESIS and its `endif holds the assertions and the logic that only they
 # read. It is never synthesized, and its failure arms must never run, so it is left out.
-$(COV)/assertions.vlt: $(RTL_SRC)
+$(BUILD)/coverage/assertions.vlt: $(RTL_SRC)
 	@mkdir -p $(dir $@)
 	@{ echo '`verilator_config'; awk '/^`ifndef SYNTHESIS/ { start = FNR } \
 		start && /^`endif/ { printf "coverage_off -file \"%s\" -lines %d-%d\n", FILENAME, start, FNR; start = 0 }' \
 		$(filter-out rtl/macros/%,$(filter %.sv,$(RTL_SRC))); } > $@
-
-$(COV_TOP_MODEL)/libVdhk_top.a: dv/top/boundary.vlt $(COV_WAIVERS) $(RTL_SRC)
-	@mkdir -p $(COV_TOP_MODEL)
-	verilator $(filter-out --exe,$(COV_VFLAGS)) -f rtl/filelists/dhk_top.f --top-module dhk_top --public-flat-rw \
-		dv/top/boundary.vlt -Mdir $(COV_TOP_MODEL) > $(COV_TOP_MODEL)/build.log 2>&1 \
-		|| { tail -40 $(COV_TOP_MODEL)/build.log; exit 1; }
-
-$(COV)/top/obj/%.o: %.cpp $(TB_SRC) $(COV_TOP_MODEL)/libVdhk_top.a
-	@mkdir -p $(dir $@)
-	$(CXX) $(COV_TOP_CXXFLAGS) -c -o $@ $<
-
-$(COV)/top/sim: $(COV_TOP_OBJS) $(COV_TOP_MODEL)/libVdhk_top.a
-	$(CXX) -o $@ $(COV_TOP_OBJS) $(COV_TOP_MODEL)/libVdhk_top.a $(COV_TOP_MODEL)/libverilated.a -lcrypto -pthread -latomic
-
-$(COV)/unit/%/sim: dv/unit/%/files.f $(COV_WAIVERS) $$(wildcard dv/unit/$$*/*) $(MODEL_SRC) $(TB_SRC) $(RTL_SRC)
-	@mkdir -p $(dir $@)
-	verilator $(COV_VFLAGS) -f dv/unit/$*/files.f \
-		$(abspath $(wildcard dv/unit/$*/*.cpp) $(MODEL_SRC)) \
-		-CFLAGS "$(CXXFLAGS)" -LDFLAGS -lcrypto -Mdir $(dir $@) -o sim > $(dir $@)build.log 2>&1 \
-		|| { tail -40 $(dir $@)build.log; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

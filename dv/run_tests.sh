@@ -1,7 +1,13 @@
 #!/usr/bin/env bash
 # Runs the built tests in parallel, each on its fixed seed, and prints the closing count.
-# Usage: dv/run_tests.sh BUILD_DIR TEST...
+# With --coverage, the coverage report of the runs comes just ahead of that count.
+# Usage: dv/run_tests.sh [--coverage PERCENT] BUILD_DIR TEST...
 set -u
+coverage_min=
+if [ "$1" = --coverage ]; then
+  coverage_min=$2
+  shift 2
+fi
 build=$(cd "$1" && pwd)
 shift
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -29,15 +35,16 @@ run_one() {
       cmd+=("+verilator+seed+$seed" "+verilator+rand+reset+2")
       ;;
   esac
-  # Only a coverage build writes this file.
+  # Counts of an earlier run must not stand in for a run that writes none
   export DHK_COVERAGE_FILE=${log%.log}.dat
+  rm -f "$DHK_COVERAGE_FILE"
   (cd "$root" && timeout 1800 "${cmd[@]}") > "$log" 2>&1
   echo $? > "$log.status"
 }
 export -f run_one
 export build root seeds
 
-printf '%s\n' "$@" | xargs -P "$(nproc)" -I{} bash -c 'run_one "$@"' _ {}
+printf '%s\n' "$@" | xargs -P "${TEST_JOBS:-$(nproc)}" -I{} bash -c 'run_one "$@"' _ {}
 
 passed=0
 failed=0
@@ -94,5 +101,16 @@ for test in "$@"; do
   fi
 done
 
+# COVERAGE
+# The model tests contain no RTL and write no counts.
+coverage_failed=0
+if [ -n "$coverage_min" ]; then
+  rtl_tests=()
+  for test in "$@"; do
+    [[ $test == model/* ]] || rtl_tests+=("$test")
+  done
+  "$root/dv/coverage/report.sh" "$build" "$coverage_min" "${rtl_tests[@]}" || coverage_failed=1
+fi
+
 echo "$passed passed, $failed failed"
-[ $unexpected -eq 0 ] && [ $((passed + failed)) -gt 0 ]
+[ $unexpected -eq 0 ] && [ $((passed + failed)) -gt 0 ] && [ $coverage_failed -eq 0 ]

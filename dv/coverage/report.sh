@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Merges the coverage counts of the tests and checks line and branch coverage of rtl/.
+# Merges the coverage counts of the tests, checks line and branch coverage of rtl/ and checks
+# that every cover property of dv/coverage was hit.
 # Usage: dv/coverage/report.sh BUILD_DIR PERCENT TEST...
 set -euo pipefail
 build=$1
@@ -23,8 +24,8 @@ done
 # MERGE BY SOURCE LINE
 # Verilator names a point by its instance and module variant as well. Both are dropped, so the
 # point is the file, line, column, type and branch, and the design unit of the report is the file.
-awk -v out="$out/points.dat" '
-  BEGIN { print "# SystemC::Coverage-3" > out }
+awk -v out="$out/points.dat" -v covers="$out/cover_counts.txt" '
+  BEGIN { print "# SystemC::Coverage-3" > out; printf "" > covers }
   /^#/ { next }
   /^C / {
     start = index($0, "'"'"'") + 1
@@ -42,6 +43,16 @@ awk -v out="$out/points.dat" '
       failed = 1
       exit 1
     }
+    # Cover properties live in the bind modules and are counted by name
+    if (field["t"] == "user") {
+      if (field["f"] !~ /^dv\/coverage\// || !("o" in field)) {
+        print "coverage: cover property outside dv/coverage, " field["f"] ":" field["l"] > "/dev/stderr"
+        failed = 1
+        exit 1
+      }
+      cover_total[field["o"]] += count
+      next
+    }
     if (field["f"] !~ /^rtl\// || field["f"] ~ /^rtl\/macros\//) {
       print "coverage: point outside the product RTL, " field["f"] ":" field["l"] > "/dev/stderr"
       failed = 1
@@ -57,6 +68,7 @@ awk -v out="$out/points.dat" '
   END {
     if (failed) exit 1
     for (name in total) printf "C '"'"'%s\001S\002%s\001h\002rtl'"'"' %d\n", name, span[name], total[name] >> out
+    for (name in cover_total) printf "%s %d\n", name, cover_total[name] >> covers
   }
   function reverse(text,    result, i) {
     result = ""
@@ -68,6 +80,8 @@ awk -v out="$out/points.dat" '
 verilator_coverage --write "$out/merged.dat" "$out/points.dat"
 verilator_coverage --report summary,hier "$out/merged.dat" > "$out/summary.txt"
 verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat" > /dev/null
+
+status=0
 
 # FIGURES
 # The whole design comes first, then every file from the design unit section of the report.
@@ -125,4 +139,25 @@ awk -v minimum="$minimum" '
     }
     exit !passed
   }
-' "$out/summary.txt"
+' "$out/summary.txt" || status=1
+
+# COVER PROPERTIES
+# Every property written in the bind modules must appear in the counts with at least one hit.
+sources=("$(dirname "$0")"/dhk_cover_*.sv)
+[ -e "${sources[0]}" ] || { echo "coverage: no cover modules in dv/coverage"; exit 1; }
+sed -nE 's/^[[:space:]]*(c_[A-Za-z0-9_]+)[[:space:]]*:[[:space:]]*cover property.*/\1/p' "${sources[@]}" |
+  sort -u > "$out/cover_names.txt"
+[ -s "$out/cover_names.txt" ] || { echo "coverage: no cover property found in dv/coverage"; exit 1; }
+awk '
+  FILENAME == ARGV[1] { count[$1] = $2; next }
+  {
+    all++
+    if (!($1 in count)) { print "cover point not built into any simulator: " $1; missed++ }
+    else if (count[$1] == 0) { print "cover point not hit: " $1; missed++ }
+  }
+  END {
+    printf "cover points hit: %d of %d\n", all - missed, all
+    exit missed != 0
+  }
+' "$out/cover_counts.txt" "$out/cover_names.txt" || status=1
+exit $status
