@@ -354,19 +354,82 @@ Cover points
 Coverage
 --------
 
-``make coverage`` builds every unit test and the top-level simulator again
-with Verilator line and branch coverage (``--coverage-line``) and runs them on
-their seeds from ``dv/tests/cases/seeds.txt``, as ``make test`` does. The model
-tests contain no RTL and are not run. Each run writes its counts next to its
-log. We merge the counts by source position (``dv/coverage/report.sh``), so a
-statement block or a branch arm is one point, covered when any test reaches it
-in any instance of its module.
+Every simulator that ``make test`` builds carries Verilator line, branch and
+user coverage (``--coverage-line --coverage-user``), so the tests and the
+coverage figures come from one build and one run. Each run writes its counts
+next to its log in the build folder, and ``dv/coverage/report.sh`` merges them
+by source position. A statement block, a branch arm or a cover property is one
+point, covered when any test reaches it in any instance of its module. The
+model tests contain no RTL and write no counts.
 
-The target prints line and branch coverage of ``rtl/`` and the 20 least covered
-files, and writes annotated sources to ``coverage/report/annotated`` in the
-build folder. It fails when either figure is below 90 %, when a test fails
-outside ``dv/known_issues.txt``, when a test writes no counts, or when the
-report cannot be read.
+``make test`` prints the coverage report after the test lines and ahead of the
+closing count. It fails when line or branch coverage of ``rtl/`` is below
+90 %, when a cover property was not hit, when a test wrote no counts, or when
+the report cannot be read. ``make coverage`` prints the same report again from
+the counts of the last ``make test``, with the same checks. The report names
+the 20 least covered files and every cover property that was missed, and
+writes annotated sources to ``report/annotated`` in the build folder.
+
+Cover properties
+~~~~~~~~~~~~~~~~
+
+We write the cover points above as ``cover property`` statements in bind
+modules under ``dv/coverage``. They are compiled into the simulators only and
+never appear in the filelists of ``rtl/``. A module bound to a unit goes into
+every unit build too. Verilator ignores a bind whose target is absent, so the
+unit tests count wherever they contain that unit. The report takes the list of
+names from the sources, so a property that no simulator contains fails as
+well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - module
+     - bound to
+     - cover points
+   * - ``dhk_cover_top``
+     - ``dhk_top``
+     - A record with status OK for every program at every set
+       (``c_<program>_<set>_ok``), every status each opcode can report
+       (``c_<opcode>_<status>``), and abort and soft reset in the load,
+       compute and output phases, after and before the K burst, and with and
+       without a key-bus offer (``c_abort_*``, ``c_soft_reset_*``).
+   * - ``dhk_cover_host``
+     - ``dhk_host``
+     - Each reserved field, bad opcode and pset 3, each misaligned address,
+       an input or output buffer running past 0xFFFFFFFF
+       (``c_desc_*``), a DECAPS of an empty slot and of the wrong set, the
+       queue at 8 and drained to 0, a full completion ring, the descriptor
+       ring wrapped, both 16-bit counts wrapped, and a doorbell during the
+       sweep, in FATAL and in the first cycle after reset.
+   * - ``dhk_cover_dma``
+     - ``dhk_dma``
+     - Eight reads in flight, a read and a write burst that ends a transfer
+       exactly at a 4 KB boundary, a read and a write split at one, and an
+       error response on the first, a middle and the last burst of a
+       transfer, for reads and for writes.
+   * - ``dhk_cover_keybus``
+     - ``dhk_keyslot``
+     - K taken in the first cycle of the offer, in the last cycle before
+       KEYBUS_TIMEOUT, and not taken.
+   * - ``dhk_cover_rng``
+     - ``dhk_rng``
+     - The entropy port stalled and in error during the reseed words and
+       during each of the three share groups, and each residue buffer below
+       a quarter full while residues are drawn.
+   * - ``dhk_cover_lane``
+     - ``dhk_lane_core``
+     - x recombined at lo - 1, lo, hi and hi + 1 of the interval of every
+       code at each width 1, 4, 5, 10 and 11, and c = 0 with x in the part of
+       its interval that wraps past q.
+
+The first and last burst of a transfer are counted only when it has more
+than one burst. Descriptor checks are counted when the descriptor arrives,
+where every field it is checked on can still be seen.
+
+Exclusions
+~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -374,9 +437,9 @@ report cannot be read.
 
    * - excluded
      - reason
-   * - files under ``dv/``
+   * - files under ``dv/``, line and branch points
      - Testbench modules and the formal harnesses run by the SVA unit tests
-       are not product RTL.
+       are not product RTL. Their cover properties are still counted.
    * - ``rtl/macros``
      - Simulation models of the ASAP7 SRAM macros, which the layout replaces
        with the macros.
@@ -385,6 +448,11 @@ report cannot be read.
        and its arms that flag a violation must not run in a passing test. The
        line ranges are taken from the sources at each build, so they follow
        edits.
+   * - RNG_UNDERFLOW and XOF_LIMIT records at the top level
+     - The product build cannot reach them. The ``rng_reject`` and
+       ``xof_limit`` unit tests run builds that force each one.
+   * - ZEROIZE at each parameter set
+     - ZEROIZE ignores the set field.
 
 Functions declared in packages are counted from the top-level simulator only,
 because Verilator leaves their points out of the coverage file of a unit build.
@@ -396,11 +464,10 @@ Every flop starts from a random value, so the cycles before reset can reach
 arms that are unreachable afterwards, such as the default of a case that lists
 every state. Such arms count as covered.
 
-Some things are not measured:
+Toggle, expression and state-machine coverage are not measured.
 
-* Toggle, expression and state-machine coverage.
-* The cover points listed above. They are not yet written as cover properties
-  or covergroups, so no run counts them.
+Results
+~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -412,27 +479,16 @@ Some things are not measured:
      - measured by
    * - line coverage of ``rtl/``
      - 90 %
-     - 99.8 % (1,756 of 1,760 points)
-     - ``make coverage``
+     - not yet measured in one complete run
+     - ``make test``, ``make coverage``
    * - branch coverage of ``rtl/``
      - 90 %
-     - 99.8 % (1,124 of 1,126 points)
-     - ``make coverage``
-
-These points were not reached in that run:
-
-* ``dhk_seq`` ``COND_KEYBUS`` arm of the step condition. No program step
-  uses that condition.
-* ``dhk_seq``, an abort or soft reset still pending when the clear after a
-  failed job ends, which starts a second clear with its zeroize. No test
-  writes CTRL during that clear.
-* ``dhk_keyslot_public``, the t-hat write with two coefficients held. A
-  polynomial of 256 coefficients ends with one coefficient in its last word,
-  so this arm cannot be reached.
-* ``dhk_xof`` and ``dhk_seq_rom_pkg``, the defaults of cases that list every
-  phase or every program.
-* ``dhk_poly_pkg``, the failing arm of ``pad_clear``, which only the
-  assertion ``a_bank_pad_clear`` calls.
+     - not yet measured in one complete run
+     - ``make test``, ``make coverage``
+   * - cover properties hit
+     - every one
+     - not yet measured in one complete run
+     - ``make test``, ``make coverage``
 
 Measurements
 ------------
