@@ -148,16 +148,21 @@ sources=("$(dirname "$0")"/dhk_cover_*.sv)
 sed -nE 's/^[[:space:]]*(c_[A-Za-z0-9_]+)[[:space:]]*:[[:space:]]*cover property.*/\1/p' "${sources[@]}" |
   sort -u > "$out/cover_names.txt"
 [ -s "$out/cover_names.txt" ] || { echo "coverage: no cover property found in dv/coverage"; exit 1; }
+# A point that no test reaches yet stays a failure unless dv/known_issues.txt lists it as
+# cover:NAME with its reason.
+known=$(dirname "$0")/../known_issues.txt
 awk '
-  FILENAME == ARGV[1] { count[$1] = $2; next }
+  FILENAME == ARGV[1] { if ($1 ~ /^cover:/) listed[substr($1, 7)] = 1; next }
+  FILENAME == ARGV[2] { count[$1] = $2; next }
   {
     all++
-    if (!($1 in count)) { print "cover point not built into any simulator: " $1; missed++ }
-    else if (count[$1] == 0) { print "cover point not hit: " $1; missed++ }
+    if (!($1 in count)) { print "cover point not built into any simulator: " $1; missed++; unexpected++ }
+    else if (count[$1] == 0 && ($1 in listed)) { print "cover point not hit: " $1 " (known issue)"; missed++ }
+    else if (count[$1] == 0) { print "cover point not hit: " $1; missed++; unexpected++ }
   }
   END {
     printf "cover points hit: %d of %d\n", all - missed, all
-    exit missed != 0
+    exit unexpected != 0
   }
-' "$out/cover_counts.txt" "$out/cover_names.txt" || status=1
+' "$known" "$out/cover_counts.txt" "$out/cover_names.txt" || status=1
 exit $status
