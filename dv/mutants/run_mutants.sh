@@ -58,11 +58,11 @@ rows() {
     done
 }
 results=$work/results.txt
-rows "$table" | xargs -0 -n 6 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort > "$results"
+rows "$table" | xargs -0 -r -n 6 -P "$(nproc)" bash -c 'run_one "$@"' _ | sort > "$results"
 
 # Deliberate test bugs each build the whole top, so two run at a time
 bug_results=$work/test_bugs.txt
-rows "$test_bugs" | xargs -0 -n 6 -P 2 bash -c 'run_one "$@"' _ | sort > "$bug_results"
+rows "$test_bugs" | xargs -0 -r -n 6 -P 2 bash -c 'run_one "$@"' _ | sort > "$bug_results"
 
 killed=0
 survived=0
