@@ -68,8 +68,8 @@ as a known issue runs in the suite but does not pass yet.
        reset or ``i_rst_n``. Soft reset writes no records. COMP_COUNT reports
        the records written.
      - Unit test ``host``, proof ``host_queue`` (reservation before fetch, records in
-       order, FATAL) and ``top_host`` (full ring, eight queued jobs, abort),
-       the last a known issue. ``top_faults`` cases ``*-axi_read_*-fetch`` and
+       order, FATAL) and ``top_host`` (full ring, eight queued jobs, abort).
+       ``top_faults`` cases ``*-axi_read_*-fetch`` and
        ``*-axi_write_slverr-completion`` for every operation (FATAL, no
        record, COMP_COUNT held, abort ignored, soft reset back to a working
        DECAPS).
@@ -83,7 +83,7 @@ as a known issue runs in the suite but does not pass yet.
        job.
      - Unit tests ``host`` and ``dma`` (reset in mid-traffic, access in the first
        cycle after). ``top_host`` resets in mid-job with the memory model reset
-       alongside and is a known issue. ``top_faults`` cases
+       alongside. ``top_faults`` cases
        ``decaps768-rst_n-k_burst``, ``encaps768-rst_n-k_burst`` and
        ``decaps512-rst_n-k_burst`` (no part of K in memory, every keyslot word
        zero after the sweep). ``top_reset`` cases ``rst_n-*`` (a read or a
@@ -156,7 +156,7 @@ as a known issue runs in the suite but does not pass yet.
        own domain's registers.
      - Unit test ``rng`` (seed words in share-group order) and ``top_keybus``
        (KEYGEN ek against the model for the same entropy words, d and z taken
-       in one pair draw).
+       in one pair draw), and ``top_keygen`` at every set.
    * - S2
      - An unmask point whose enable acted after the combining logic still
        summed the shares of every value passing by, such as w in DECAPS,
@@ -166,8 +166,9 @@ as a known issue runs in the suite but does not pass yet.
        gate module before any combining logic, and the netlist check covers
        the gates.
      - ``make netlist-check`` per unit (``dhk_poly``, ``dhk_keyslot``, ``dhk_cbd``,
-       ``dhk_mkeccak``, ``dhk_pams``, ``dhk_decode``) and the unmask assertions
-       in ``dhk_unmask_arith``. The check on ``dhk_top`` is not run.
+       ``dhk_mkeccak``, ``dhk_decode``) and the unmask assertions
+       in ``dhk_unmask_arith``. On ``dhk_top`` the random-bit and output-share
+       checks pass, and the cell-level share check did not finish.
    * - S3
      - A refused or queued-then-aborted IMPORT or KEYGEN still cleared and
        zeroized its target, so one malformed descriptor destroyed a valid

@@ -479,15 +479,16 @@ Results
      - measured by
    * - line coverage of ``rtl/``
      - 90 %
-     - not yet measured in one complete run
+     - 100.0 % (1,760 of 1,760 points)
      - ``make test``, ``make coverage``
    * - branch coverage of ``rtl/``
      - 90 %
-     - not yet measured in one complete run
+     - 99.9 % (1,137 of 1,138 points)
      - ``make test``, ``make coverage``
    * - cover properties hit
      - every one
-     - not yet measured in one complete run
+     - 89 of 92; ``c_comp_count_wrap``, ``c_desc_count_wrap`` and
+       ``c_doorbell_after_reset`` are not hit and are listed as known issues
      - ``make test``, ``make coverage``
 
 Measurements

@@ -83,16 +83,23 @@ whose closing line gives the pass and fail count. Tests and proofs listed in
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every build in `rtl/filelists` |
-| `make test` | unit and top-level tests on fixed seeds, with the closing pass and fail count |
-| `make seq-rom` | regenerates the sequencer microcode table from its generator (lint fails while the committed table differs) |
-| `make seq-enables` | prints the enabled cycles of every unit in one job of every program, from the microcode listing |
+| `make lint` | Verilator `-Wall` and slang on every build in `rtl/filelists`, and a check that the committed microcode table equals its generator's output |
 | `make elab` | Yosys elaboration: no unintended latch, loop, undriven or multiply driven net |
-| `make formal` | SymbiYosys proofs in `dv/formal` |
-| `make mutants` | the mutant table in `dv/mutants` against the test that catches each row |
-| `make synth DESIGN=<block>` | ORFS synthesis on ASAP7 and a timing report at both corners (not in CI) |
+| `make formal` | SymbiYosys proofs and SMT-LIB lemmas in `dv/formal` |
+| `make mutants` | the mutant table in `dv/mutants` against the test that catches each row, and the deliberate test bugs of `top_shares` |
+| `make test` | unit and top-level tests on fixed seeds, built with line, branch and cover-point coverage; the coverage report comes just before the closing pass and fail count |
+| `make coverage` | the coverage report again from the counts of the last `make test` |
+| `make seq-rom` | regenerates the sequencer microcode table from its generator |
+| `make seq-enables` | prints the enabled cycles of every unit in one job of every program, from the microcode listing |
+| `make synth DESIGN=<block>` | ORFS synthesis on ASAP7, timing at both corners, a summary by unit and the gadget instance check (not in CI) |
 | `make pnr DESIGN=<block>` | the stock ORFS flow to a routed block with its checks (not in CI); blocks over 40,000 cells run unit by unit, as `doc/physical.rst` describes |
+| `make gate-reset DESIGN=<block>` | the synthesized netlist from X in Icarus with the ASAP7 cell models; fails on any unknown output bit after reset (not in CI) |
 | `make netlist-check DESIGN=<block>` | random-bit fan-out and share-domain query on the synthesized netlist (not in CI) |
+
+Every top-level test links into one simulator, `build/top/sim`, which runs the test
+named by `+test=NAME`. A top-level test reports each named case on its own line,
+and a failing case passes CI only when `dv/known_issues.txt` lists it as
+`test:case`.
 
 Build outputs go to `build/`, or to the folder given by `BUILD=`.
 
@@ -107,26 +114,40 @@ cycles of latency.
 | ML-KEM-768 DECAPS, cycles from doorbell to interrupt | under 14,000 | 13,772 | `make test` (`top_decaps`) |
 | ML-KEM-512 and -1024 DECAPS, cycles | | 9,953 and 18,654 | `make test` (`top_decaps`) |
 | cycle spread across keys and valid or altered ciphertexts | zero | zero at every set | `make test` (`top_decaps`) |
-| K against the model, valid and one-bit-altered u and v | equal | equal | `make test` (`top_decaps`, `top_smoke`) |
-| ML-KEM-768 IMPORT, cycles | | 2,493 | `make test` (`top_smoke`) |
-| ML-KEM-768 DECAPS, fresh bits loaded | under 3,000,000 | 2,794,124 | `make test` (`top_decaps`) |
+| K against the model and OpenSSL, valid and one-bit-altered u and v | equal | equal | `make test` (`top_decaps`, `top_smoke`) |
+| KEYGEN at 512, 768 and 1024, cycles, spread over five seeds | | 7,120, 9,985 and 14,056, zero spread | `make test` (`top_keygen`) |
+| ENCAPS at 512, 768 and 1024, cycles (memory policy), spread over four ek and m | | 8,317, 11,451 and 15,595, zero spread | `make test` (`top_encaps`) |
+| ek of KEYGEN against the model, imported by OpenSSL | equal | equal at every set | `make test` (`top_keygen`) |
+| c and K of ENCAPS against the model, c decapsulated by OpenSSL | equal | equal at every set | `make test` (`top_encaps`) |
+| ML-KEM-768 DECAPS, fresh bits loaded, counted at each consumer and by `dhk_rng` | under 3,000,000 | 2,794,124 (equal counts) | `make test` (`top_decaps`) |
 | ML-KEM-768 DECAPS, keystream bits generated | | 3,103,168 | `make test` (`top_decaps`) |
-| unit clock-enable cycles against each program's figure | equal | not equal, see known issues | `make test` (`top_decaps`) |
+| unit clock-enable cycles against the table of every program | equal | equal, except `dhk_keyslot` in KEYGEN (see known issues) | `make test` (`top_enables`, `top_decaps`) |
 | bit toggles outside `dhk_host` over 10,000 idle cycles | zero | zero | `make test` (`top_decaps`) |
+| single-share chi-square (s-hat after refresh, m', CBD outputs, K shares) | below threshold at 0.001 overall | pass | `make test` (`top_shares`) |
+| fault matrix, resets and 600 random jobs | pass | pass | `make test` (`top_faults`, `top_reset`, `top_random`, `top_random_b`) |
 | lane gadgets and fresh bits a coefficient | at most 40 and 120 | 39 and 117 (decoder 38 and 114) | `make test` (`lane`, `pams`, `decode`) |
 | masked Keccak-f, cycles and fresh bits a permutation | | 264 and 115,200 | `make test` (`mkeccak`) |
 | NTT, inverse NTT and product, cycles | | 460, 460 and 273 | `make test` (`poly_engine`) |
-| sequencer miter | | proved unbounded by k-induction (task `prove`), and bounded to depth 24 (task `bmc`), both pass | `make formal` (`seq_miter`) |
-| lane proof, all widths and message decoding | proved | masked compare stage proved, full property undecided | `make formal` (`lane`) |
-| line and branch coverage | 90% | not measured | |
-| mutants of 30 drawn | at most 2 waived | 27 killed, 1 proved equivalent, 2 waived | `make mutants` |
-| setup slack at the slow corner, 400 MHz | no negative | dhk_poly +688.8 ps, dhk_keyslot +228.1 ps, dhk_host +260.0 ps | `make synth` |
-| layout | routed, no DRC, no negative slack | not finished for any block | `make pnr` |
+| line and branch coverage of `rtl/` | 90% | 100.0% of lines (1,760 of 1,760), 99.9% of branches (1,137 of 1,138) | `make test` |
+| test-plan cover points hit | all | 89 of 92 (the three not hit are listed in the known issues) | `make test` |
+| lane and message decoding proofs | proved | proved in composed parts (`lane` tasks `compare`, `stages`, `decode`; lemmas `lane_error`, `lane_window`, `lane_interval`); the single end-to-end property is undecided in 900 s | `make formal` |
+| sequencer miter | | proved unbounded by k-induction | `make formal` (`seq_miter`) |
+| engine miter, two `dhk_top` copies with their own keys, ciphertexts, entropy and RAM contents | | bounded to depth 8 (four cycles after reset), pass; inside the reset sweep, so no job falls in the bound | `make formal` (`top_miter`) |
+| mutants of 30 drawn | at most 2 waived | 27 killed, 1 proved equivalent (M24, eqy), 2 waived (M17, M18); both deliberate test bugs of `top_shares` caught | `make mutants` |
+| setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +359.2 ps, worst path in `dhk_rng` | `make synth DESIGN=dhk_top` |
+| hold slack at the fast corner, before placement | | `dhk_top` +1.6 ps | `make synth DESIGN=dhk_top` |
+| whole engine, cells, area and macros | | 396,063 cells, 69,639 µm², 46 macros | `make synth DESIGN=dhk_top` |
+| gadget instances kept through synthesis | equal to the RTL | equal (281 HPC2 AND, 1 arithmetic refresh, 6 arithmetic multiply, 1 Boolean refresh, 12 share gates) | `make synth DESIGN=dhk_top` |
+| layout of `dhk_host`: unrouted nets, router DRC, setup and hold WNS at WC and BC | routed, no DRC, no negative slack | 0, 0, setup +199.7 and +373.8 ps, hold +47.9 and +21.1 ps | `make pnr DESIGN=dhk_host` |
+| layout of the other blocks | routed, no DRC, no negative slack | not finished | `make pnr` |
+| output bits known after reset from X, synthesized netlist | every output | `dhk_seq` 204 of 204; `dhk_host` 256 of 399 (see known issues) | `make gate-reset` |
 
 Probing security was not measured. It rests on HPC2 PINI composition and the
 structural netlist check (`make netlist-check`), which passes per unit on
-`dhk_poly`, `dhk_keyslot`, `dhk_cbd`, `dhk_mkeccak`, `dhk_pams` and
-`dhk_decode`.
+`dhk_poly`, `dhk_keyslot`, `dhk_cbd`, `dhk_mkeccak` and `dhk_decode`. On
+`dhk_top`, the checks that every random bit drives exactly one gadget and that no
+output share depends on another share pass; the cell-level share check and the
+gadget count of that query did not finish.
 
 ## Known issues
 
