@@ -107,13 +107,15 @@ run_one() {
     sleep 10
     waited=$((waited + 10))
   done
-  if cpu verilate make -s -C "$dir" BUILD=build "$verilated" > "$dir/build.log" 2>&1 &&
+  # make ci hands UNIT_AFTER down through MAKEFLAGS, and in the copy it would build the whole
+  # top-level simulator before a unit model, so the row clears it.
+  if cpu verilate make -s -C "$dir" BUILD=build UNIT_AFTER= "$verilated" > "$dir/build.log" 2>&1 &&
     [ "$donor" -nt "$shared/${parts[0]}/${verilated##*/}" ]; then
     for part in "${parts[@]}"; do
       cpu take take_objects "$shared/$part" "$dir/build/$part" "$dir" >> "$dir/build.log"
     done
   fi
-  if ! cpu compile make -s -j $jobs -C "$dir" BUILD=build "$target" >> "$dir/build.log" 2>&1; then
+  if ! cpu compile make -s -j $jobs -C "$dir" BUILD=build UNIT_AFTER= "$target" >> "$dir/build.log" 2>&1; then
     echo "$id no-build"
     return
   fi
