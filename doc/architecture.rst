@@ -10,8 +10,7 @@ corner, and one synchronous active-low reset. Memories are sized for k = 4 in
 every parameter set.
 
 What is seen at the ports is specified in the interface specification
-(``interface.rst``). These notes record how the units divide the work and the
-rules the masked datapath follows.
+(``interface.rst``).
 
 Units
 -----
@@ -69,10 +68,11 @@ Units
        bus.
 
 The library under ``rtl/lib`` holds what several units share: the HPC2 AND,
-the arithmetic refresh and the modular helpers, the share gate and the two
-unmask modules, the switching lane core used by ``dhk_decode`` and
-``dhk_pams``, the RAM wrappers with our own models of the ASAP7 fakeram and
-fakeregfile macros, and the clock-gate and synchronizer wrappers.
+the arithmetic multiply and refresh gadgets, the modular add, subtract and
+multiply, the share gate and the two unmask modules, the RAM wrappers, and the
+clock-gate and synchronizer wrappers. Our own simulation models of the ASAP7
+fakeram and fakeregfile macros are in ``rtl/macros``. The switching lane core
+that ``dhk_decode`` shares with ``dhk_pams`` is in ``rtl/pams``.
 
 Units talk through commands from ``dhk_seq`` and through streams with a valid
 and no ready. Every latency is fixed, so the sequencer schedules each stream
@@ -710,8 +710,9 @@ The maps below hold in every engine and follow the program listing of
      - 0 to k−1: s-hat\ :sub:`j`. 4: row accumulator, then t-hat\ :sub:`i`.
        5: e\ :sub:`i`, then e-hat\ :sub:`i`.
 
-IMPORT and ZEROIZE do not use the banks. An assertion in the testbench checks
-that no slot is written while it holds a live value.
+IMPORT and ZEROIZE do not use the banks. ``dhk_poly`` asserts that its two
+channels never share a slot (a_load_slot_apart, a_read_channels_apart). A
+check that no live slot is overwritten across commands is not built.
 
 Estimated cycles
 ~~~~~~~~~~~~~~~~
@@ -818,12 +819,16 @@ Verification hooks
 
 * Each stream between units exposes its shares, so the testbench can
   recombine them and compare with the model's intermediates.
-* A two-copy miter of ``dhk_seq`` and the handshakes between units, with free
-  data in each copy, is proved to a stated depth. The sampler in ``dhk_xof``
-  accepts values in a pattern set by the public rho, but its buffers swap at
-  fixed times, so the handshakes do not depend on the key.
-* The lane and the message decoder are proved with SymbiYosys over all share
-  values for d in {1, 4, 5, 10, 11}.
+* A two-copy miter of ``dhk_seq`` is proved unbounded, and every unit that
+  takes secret or ciphertext data has a two-copy miter of its own. The
+  handshakes of the whole engine rest on their composition, which the formal
+  notes argue on paper. The miter of the whole ``dhk_top`` is bounded and
+  ends inside the reset sweep. The sampler in
+  ``dhk_xof`` accepts values in a pattern set by the public rho, but its
+  buffers swap at fixed times, so the handshakes do not depend on the key.
+* The lane and the message decoder are proved over all share values for d in
+  {1, 4, 5, 10, 11}, in parts that compose (SymbiYosys tasks and SMT-LIB
+  lemmas, see the formal notes).
 * A Yosys select query on the synthesized netlist shows that each random bit
   drives exactly one gadget input, and that no share's cone reaches another
   share except through the share gates of the unmask points.
