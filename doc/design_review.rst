@@ -117,8 +117,8 @@ as a known issue runs in the suite but does not pass yet.
      - high
      - Each instance advances by the multiple of 64 bits the step needs, and
        the testbench reports generated as well as consumed bits.
-     - ``top_decaps``: 2,794,124 bits loaded and 3,103,168 generated for an ML-KEM-768
-       decapsulation.
+     - ``top_decaps``: 2,797,088 bits loaded and 3,106,496 generated for an
+       ML-KEM-768 decapsulation.
    * - R9
      - The residue buffer had no chunk supply of its own and had to absorb
        every rejection of a job, which needs hundreds to over ten thousand
@@ -204,7 +204,10 @@ The reviewers also worked through these points and found them sound: the hash
 inputs and permutation counts (17 masked permutations for an ML-KEM-768
 decapsulation), the compression widths, the switching error bound and the
 wrap for c = 0, 39 gadgets and 117 fresh bits per lane coefficient, the peak
-draw of 717 bits (756 in the design as built), and the decapsulation estimate of 11,150 to 11,800 cycles.
+draw of 717 bits (756 in the design as built), and the decapsulation
+estimate, which they recomputed as 11,150 to 11,800 cycles against the 11,000
+to 11,800 of the architecture notes. The job as built is longer than both,
+as the architecture notes record.
 
 Review of the masking changes
 -----------------------------
