@@ -3,8 +3,10 @@ Formal proofs
 
 The proofs cover the control that simulation reaches least often: queue and ring
 bookkeeping in dhk_host, burst shape and ordering in dhk_dma, the tracking FIFOs, slot
-ownership and the key bus in dhk_keyslot, and the synchronizer and RAM wrappers. Each unit
-is wrapped in a checker module in ``dv/formal`` that instantiates it as ``u_dut``, models
+ownership and the key bus in dhk_keyslot, and the synchronizer and RAM wrappers. They
+also cover the comparison lane against Compress_d, and two-copy miters that show the
+sequencer and the unit handshakes independent of keys and ciphertexts. For the control
+proofs each unit is wrapped in a checker module in ``dv/formal`` that instantiates it as ``u_dut``, models
 its environment with assumptions, and states the properties. The checker reads internal
 state through hierarchical names where a property or an induction invariant needs it. The
 unit RTL is not changed for the proofs.
@@ -123,7 +125,7 @@ the stated number of cycles after reset.
      - an opened slot reads invalid until its commit, a slot becomes valid only by the
        commit of its own load, a valid slot loses its key only by a zeroize, an abort
        mask, its own reopening or a dropped load, a dropped load leaves the slot invalid,
-       one region zeroize takes fewer than 360 cycles, ``o_kb_valid`` held until a
+       one region zeroize takes fewer than 384 cycles, ``o_kb_valid`` held until a
        transfer, an abort or exactly ``max(KEYBUS_TIMEOUT, 1)`` cycles, shares and tag
        steady during an offer and zero outside it, no write beat into the refresh of s or
        z from an abort or an ``i_stop`` up to the next load command
@@ -170,11 +172,11 @@ the stated number of cycles after reset.
      - none
      - pass, under 1 s
    * - dhk_seq
-     - seq_miter.sby
+     - seq_miter.sby (bitwuzla)
      - two sequencers on one job and event stream hold the same registers and produce
        the same outputs, from arbitrary register values and one reset cycle
-     - prove (k-induction)
-     - unbounded
+     - prove
+     - 2
      - pass, 28 s
    * - dhk_top
      - top_miter.sby
@@ -472,7 +474,7 @@ covers a 264-cycle permutation, and a J of 3,385 cycles, at depth 2.
      - prove, 15 to 23 s
 
 All four run ``smtbmc yices`` in ``prove`` mode at depth 2 under ``make formal``, with a
-300 s limit in each ``.sby``. A pass is a k-induction proof, so it holds at every depth.
+900 s limit in each ``.sby``. A pass is a k-induction proof, so it holds at every depth.
 The times are wall clock on the shared machine, the longer figure under heavier load, and
 are mostly elaboration. The solver takes under a second. The flop bits are those of both copies after the cone reduction.
 The invariant registers are internal names, so a unit change that renames one makes its
@@ -684,7 +686,7 @@ step 2 of the base case.
 
 The make target of every row is ``make formal``. The times are wall clock on the shared
 eight-core machine with other jobs running, over two or three runs of each, and each
-``.sby`` stops at 300 s.
+``.sby`` stops at 900 s.
 
 The whole unit is in every model, datapath included, and no register is cut. In dhk_poly
 the controller takes no data input at all, so only the engines carry data. In the other
