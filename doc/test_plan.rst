@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-The engine is verified against one transaction-level reference model
+The engine is tested against one transaction-level reference model
 (``dv/model``), written from FIPS 203 and the interface specification, and
 against OpenSSL's ML-KEM where a second implementation is useful. Expected
 values never come from the RTL. Tests are C++ Verilator harnesses, run on the
@@ -62,10 +62,30 @@ testbench of their own.
    * - ``rng``
      - Trivium keystream against the model's Trivium, steering by
        ``rand_alloc_t``, outputs held while nothing draws, the 768-bit cap,
-       residues below q, RNG_UNDERFLOW with both chunk buses forced out of
-       range through Verilator forceable signals.
+       residues below q, and long runs in which neither buffer runs dry.
+   * - ``rng_reject``
+     - RNG_UNDERFLOW with both chunk buses forced to reject every chunk
+       through Verilator forceable signals. A full general buffer lasts 27
+       draws of three residues and a full CBD buffer six draws of 18, and the
+       flag holds until the next reseed.
    * - ``cbd``
      - CBD for eta 2 and 3 and the message conversion against the model.
+   * - ``rng_cbd``
+     - ``dhk_cbd`` fed by the CBD path of ``dhk_rng``, against the model, with
+       the random inputs of ``dhk_cbd`` changing only at the allocation edges.
+   * - ``lane``
+     - The lane core against ``lane_match`` of the model for every x at every
+       width, both sides of every interval edge under every switching error,
+       results and latency with random idle cycles, and output shares that
+       change with the fresh bits for a fixed split.
+   * - ``seq``
+     - The sequencer with stand-in units: the sweep, every program at every
+       set, ZEROIZE and the error stops against the expected schedule, enabled
+       cycles and draws, and aborts placed between a lane, READ_S or FILL_S
+       command and its draw window.
+
+The ``*_sva`` tests and ``miter_sva`` run the formal checkers in Verilator
+and are described in the formal notes.
 
 Top-level tests
 ---------------
@@ -199,11 +219,15 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        rings at the top of the address space, registers in FATAL and through
        a soft reset, slot state during jobs and the interrupt timing (see
        `Specification cases`_).
+   * - ``top_gate``
+     - Power-up, then one IMPORT and one DECAPS at ML-KEM-512 against the
+       model, from the ports of ``dhk_top`` alone, so that ``make gate-top``
+       can run it unchanged on the synthesized netlist.
 
 Every top-level build binds ``dv/sva/dhk_draw_rule.sv``, which checks the
-fresh-draw rule of architecture.rst at every gadget instance of ``dhk_top``
-and prints how many instances of each gadget it checks, so a firing fails the
-running case of any top-level test.
+fresh-draw rule of the architecture notes at every gadget instance of
+``dhk_top``. It prints how many instances of each gadget it checks, and a
+firing fails the running case of any top-level test.
 
 The deliberate test bug T05 of ``dv/mutants/test_bugs.tsv`` ties ``i_stop`` of
 ``dhk_keyslot`` low in ``dhk_top``. The z words that reach the keyslot after a
