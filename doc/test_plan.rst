@@ -1046,18 +1046,15 @@ Results
      - measured by
    * - line coverage of ``rtl/``
      - 90 %
-     - 100.0 % (1,760 of 1,760 points)
+     - 99.9 % (1,767 of 1,769 points)
      - ``make test``, ``make coverage``
    * - branch coverage of ``rtl/``
      - 90 %
-     - 99.9 % (1,137 of 1,138 points)
+     - 99.7 % (1,153 of 1,156 points)
      - ``make test``, ``make coverage``
    * - cover properties hit
      - every one
-     - 89 of 92 in the last full run. The other three have since been hit
-       in runs of the tests that reach them (``c_comp_count_wrap`` and
-       ``c_desc_count_wrap`` by ``host``, ``c_doorbell_after_reset`` by
-       ``top_reset``), but not yet in a full run.
+     - 92 of 92
      - ``make test``, ``make coverage``
 
 Measurements
@@ -1208,7 +1205,7 @@ in full. The runs take little, because a killed row stops at its first
 failure. A mutant row builds in under 30 s, except M15, whose change to the
 header of ``dhk_mkeccak`` recompiles that model (106 s).
 
-The Makefile names only the five long top-level tests, to start them first.
+The Makefile names only the six long top-level tests, to start them first.
 A new unit test (a folder in ``dv/unit`` with ``files.f``), top-level test
 (``dv/top/tests/*.cpp``), bind module (``dv/coverage/dhk_cover_*.sv``), proof
 (``dv/formal/*.sby`` or ``*.smt2``), mutant or test-bug row is picked up as it
