@@ -1150,9 +1150,10 @@ The copy is verilated first. It then takes every object of the main build
 whose inputs, as the compiler's dependency file lists them, are the same in
 the copy, and only the compile units that the mutation changed are compiled
 again. A mutation that changes a model header changes the precompiled header,
-and then every compile unit of that model is compiled again. All seven test
-bugs change it, so each compiles the whole top-level model and takes only the
-Verilator runtime and the testbench objects.
+and then every compile unit of that model is compiled again. The seven test
+bugs of top-level tests (T01 to T07) all change it, so each compiles the whole
+top-level model and takes only the Verilator runtime and the testbench
+objects.
 
 Each row then runs its test:
 
@@ -1178,7 +1179,7 @@ that other jobs share.
 
 The CPU seconds of one full run of the stage, measured by
 ``dv/mutants/run_mutants.sh`` as ``make mutants`` calls it, with
-``MUTANT_JOBS=3`` on a shared machine, were:
+``MUTANT_JOBS=3`` on a shared machine and before T08 was added, were:
 
 .. list-table::
    :header-rows: 1
@@ -1200,10 +1201,16 @@ The CPU seconds of one full run of the stage, measured by
      - 11
      - 76
 
-Nearly all of the stage is the top-level model that every test bug compiles
-in full. The runs take little, because a killed row stops at its first
-failure. A mutant row builds in under 30 s, except M15, whose change to the
-header of ``dhk_mkeccak`` recompiles that model (106 s).
+In that run nearly all of the stage was the top-level model that every test
+bug compiles in full. The runs take little, because a killed row stops at its
+first failure. A mutant row built in under 30 s, except M15, whose change to
+the header of ``dhk_mkeccak`` recompiles that model (106 s).
+
+The last ``make ci`` of the tree gave the stage 20,917 CPU seconds, 18,283 of
+them in the verilate step. Under ``make ci`` each unit row then built the
+whole top-level simulator in its copy, because ``UNIT_AFTER`` reached the
+copy through the make flags. The rows now clear it, and the stage has not
+been timed since that change.
 
 The Makefile names only the six long top-level tests, to start them first.
 A new unit test (a folder in ``dv/unit`` with ``files.f``), top-level test
