@@ -838,55 +838,35 @@ Each case checks:
 Formal and structural checks
 ----------------------------
 
-* The lane and the message decoder are proved with SymbiYosys over all share
-  values for d in {1, 4, 5, 10, 11}, against Compress\ :sub:`d`\ (x) = c.
-* A two-copy miter of ``dhk_seq`` and the handshakes between units, with free
-  data in each copy, shows that control is identical for any two keys and
-  ciphertexts. The proof depth is stated in the README (unbounded for
-  ``dhk_seq`` alone).
-* A two-copy miter of each unit that takes secret or ciphertext data, joined
-  with the ``dhk_seq`` miter through the top-level wiring, covers the whole
-  engine on paper, with the gaps listed in the formal notes.
+The proofs and their depths are listed in the formal notes.
+
+* The lane and the message decoder are proved over all share values for d in
+  {1, 4, 5, 10, 11}, against Compress\ :sub:`d`\ (x) = c, in parts that
+  compose. The link between the parts rests on the valid pipeline and is
+  checked in simulation.
+* A two-copy miter of ``dhk_seq`` is proved unbounded. A two-copy miter of
+  each unit that takes secret or ciphertext data, joined with it through the
+  top-level wiring, covers the whole engine on paper, with the gaps listed in
+  the formal notes. The miter of the whole ``dhk_top`` is bounded and ends
+  inside the reset sweep.
 * ``dhk_host`` properties at small ring sizes: records in ring order, one per
-  descriptor taken, none lost or duplicated, a descriptor taken only with a
-  free completion entry, and progress within a bound.
-* A Yosys select query on the synthesized netlist shows that each random bit
-  drives exactly one gadget input, and that no share's cone reaches another
-  share except through the share gates of the unmask points.
+  descriptor taken, none lost or duplicated, and a descriptor taken only with
+  a free completion entry. Progress of an abort or soft reset is not proved.
+* ``make netlist-check`` runs a Yosys select query on the synthesized netlist
+  (not in CI). It shows that each random bit drives exactly one gadget input,
+  and that no share's cone reaches another share except through the share
+  gates of the unmask points.
 * Each formal property is also written as concurrent SVA and runs in
   Verilator.
 
-Second-review cases
--------------------
+Review cases
+------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 8 92
-
-   * - case
-     - planned test
-   * - S1
-     - The entropy model records the order of the words taken and checks it
-       against the interface specification for KEYGEN and ENCAPS. A netlist
-       query shows that ``i_es_data`` reaches each domain's seed registers
-       without a register common to two domains.
-   * - S2
-     - A netlist query shows a share gate on every input of each unmask
-       module. An assertion in every owning unit holds each unmask enable low
-       outside its operation, and ``top_decaps`` checks that the unmask
-       outputs stay zero during DECAPS.
-   * - S3
-     - IMPORT and KEYGEN over a valid slot refused by each descriptor check,
-       and aborted while queued, leave the slot valid with its key (DECAPS
-       still matches the model). The same jobs aborted after their checks
-       leave the slot empty.
-   * - S4
-     - Completion rings of 1 and 256 entries filled exactly to the brim,
-       with COMP_COUNT and COMP_HEAD checked across the 16-bit wrap.
-   * - S5
-     - IMPORT of a dk whose s encodes values from 3329 to 4095, then DECAPS
-       against the model's decapsulation of the same dk. An ek value of
-       exactly 3329 gives EK_MODULUS.
+The design review names the test or run that covers each of its rows. One
+check planned for S1 is not built: a netlist query showing that ``i_es_data``
+reaches the seed registers of each domain without a register common to two
+domains. S1 rests on the share-group order that the ``rng`` unit test checks
+and on ``top_keygen`` against the model.
 
 Cover points
 ------------
