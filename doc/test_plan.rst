@@ -368,8 +368,8 @@ the cells for each of the two secrets, and a two-sample chi-square test that
 the two secrets give the same cells (fixed against fixed). The two-sample test
 asks only whether the secrets can be told apart. A bias that is the same for
 both secrets passes it, and a difference between them fails it even where the
-expected cells of one secret could not be modelled exactly. Cells that are empty in both samples are dropped, and each one removes a
-degree of freedom. The 54 tests (six quantity and binning rows, three pairs,
+expected cells of one secret could not be modelled exactly. Cells that are
+empty in both samples are dropped, and each one removes a degree of freedom. The 54 tests (six quantity and binning rows, three pairs,
 three tests) share an overall significance of 0.001, so each uses 0.001 / 54
 after the Bonferroni correction. The test computes each threshold from the
 regularized incomplete gamma function, which gives 359.02 at 255 degrees of
@@ -476,7 +476,8 @@ The mix does not reach the following:
   written alone, and CTRL writes during the sweep,
 * overlapping buffers, and an out_addr that runs past 0xFFFFFFFF.
 
-``make soak`` runs the two tests on the seeds of ``dv/tests/cases/soak_seeds.txt``, three at a time and outside CI.
+``make soak`` runs the two tests on the seeds of
+``dv/tests/cases/soak_seeds.txt``, three at a time and outside CI.
 
 Five tests of the first plan were not built under their own names. Part of
 what they were to check is done by the cases below, and the rest is not built.
