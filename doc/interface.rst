@@ -1081,23 +1081,9 @@ to record, for valid and invalid ciphertexts alike. ML-KEM-768 DECAPS must
 take under 14,000 cycles from doorbell to interrupt with a memory of 100
 cycles' latency, and must draw under 3,000,000 fresh random bits.
 
-The table below holds estimates only, from the architecture's cycle budget.
-They are not results, and are replaced by measured figures when the microcode
-exists.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
-
-   * - program
-     - doorbell to interrupt (estimate)
-     - measured
-   * - DECAPS ML-KEM-768
-     - 11,000 to 11,800 cycles
-     - not measured yet
-   * - every other program
-     - no estimate
-     - not measured yet
-
-Unit enable counts have no estimate. They are tabulated here per program once
-the microcode exists.
+The compute-phase length and the cycles from doorbell to interrupt of every
+program are given in the cycle-count table of the ``dhk_seq`` unit notes,
+measured by the ``seq`` unit test and ``top_enables``. The enabled cycles of
+every unit are given in the clock-enable table of the architecture notes, and
+``top_enables`` and ``top_decaps`` check every job against it. All three tests
+run in ``make test``.
