@@ -73,7 +73,7 @@ runs the test named by ``+test=NAME``.
 ``make test`` takes the list of top-level tests from the files in ``dv/top/tests``.
 ``dv/run_tests.sh`` runs each test with the seed that ``dv/tests/cases/seeds.txt``
 gives it (a test without a seed line fails), with ``+verilator+rand+reset+2`` so that
-every flop starts from a random value, and with a limit of 1,800 s. The log of a test
+every flop starts from a random value, and with a limit of 3,600 s. The log of a test
 is ``logs/top_<name>.log`` in the build folder.
 
 Two tests must never define the same class or inline function in namespace ``top``
@@ -104,69 +104,9 @@ its own limit. The log gives the wall time of every case and of the whole test.
 Tests
 -----
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - test
-     - what it checks
-   * - ``top_smoke``
-     - One IMPORT and one DECAPS at ML-KEM-768 on a minimal bench, with the
-       recombined streams of ``doc/units/dhk_top.rst`` against the model in
-       dataflow order and the AXI rules.
-   * - ``top_decaps``
-     - Two model keys per set and six ciphertexts per key (model, OpenSSL, two
-       bit flips in u and two in v), K against the model and OpenSSL, the unit
-       boundaries below, and per set the latency, enabled cycles and fresh bits,
-       then the idle figures.
-   * - ``top_enables``
-     - One IMPORT, DECAPS, ENCAPS, KEYGEN and ZEROIZE at every set under the
-       memory policy, each unit's enabled cycles against the clock-enable table.
-   * - ``top_import_errors``
-     - HASH_MISMATCH, EK_MODULUS, s values from 3329 to 4095, DMA_READ on the
-       first, a middle and the last dk burst, ES_FAILURE and every descriptor
-       check, with the slots left as the specification says. After an IMPORT at
-       each set, ``o_rand_keyslot``, ``o_res`` and ``o_res_valid`` of ``dhk_rng``
-       must be zero.
-   * - ``top_host``
-     - Queue depth of eight, a full completion ring, a doorbell after a long
-       idle stretch, abort and soft reset with jobs taken, ``i_rst_n`` in the
-       load and compute phases, interrupt causes and backpressure.
-   * - ``top_keybus``
-     - Key-bus delivery with ready always and at random, the timeout edge and
-       KEYBUS_TIMEOUT of zero, abort and soft reset during an offer, ENCAPS and
-       KEYGEN under the key-bus policy, and KEYBUS_LOCK.
-   * - ``top_keygen``
-     - KEYGEN at every set and policy from the logged entropy words, ek against
-       the model, OpenSSL encapsulation to it, and KEYGEN over a resident key.
-   * - ``top_encaps``
-     - ENCAPS at every set and policy, c and K against the model for the logged
-       m, and EK_MODULUS on a t-hat value at the first, a middle and the last
-       coefficient.
-   * - ``top_zeroize``
-     - ZEROIZE of slots holding imported and generated keys and of an empty
-       slot, then SLOT_EMPTY on the cleared slot and a correct DECAPS next to it.
-   * - ``top_faults``
-     - AXI read and write errors, abort, abort with a zeroize mask, soft reset,
-       ``i_rst_n``, entropy errors and key-bus timeouts in every phase of every
-       program, with records, outputs and slots checked against a clean run.
-   * - ``top_reset``
-     - ``i_rst_n`` and soft reset while idle and in mid-traffic of each program,
-       first-cycle register accesses, ``i_es_error`` timing and the ring
-       registers written while busy.
-   * - ``top_entropy_errors``
-     - RNG_UNDERFLOW and XOF_LIMIT in mid-compute through the forceable signals of
-       ``dv/top/forceable.vlt``, with the record, outputs, working state and slots
-       checked, then the next job against the model.
-   * - ``top_shares``
-     - Chi-square uniformity of each single share of s-hat, m', the CBD outputs
-       and K over 40 DECAPS of one ciphertext.
-   * - ``top_random``, ``top_random_b``
-     - At least 300 random jobs on each of two seeds under random port timing,
-       faults, aborts and soft resets, judged by a scoreboard against the model.
-
-Each test opens with a case (``sweep`` or ``sweep_and_import``) for the reset, the sweep
-and the ring setup. In the log every case starts with a line ``case test:name``.
+The top-level tests and what each checks are listed in the verification plan. Most
+tests open with a case for the reset, the sweep and the ring setup (``sweep`` or
+``sweep_and_import``). In the log every case starts with a line ``case test:name``.
 
 Unit boundaries
 ---------------
