@@ -109,19 +109,21 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
      - One IMPORT and one DECAPS at ML-KEM-768 with every unit-boundary stream
        recombined against the model in dataflow order.
    * - ``top_decaps``
-     - DECAPS at all three sizes with resident keys: K against the model and
-       OpenSSL, ciphertexts with one bit flipped in u and in v giving the
-       model's K-bar, and the recombined streams at the unit ports, u-hat and
+     - DECAPS at all three sizes with two resident keys each and six
+       ciphertexts a key: K against the model and OpenSSL, ciphertexts with
+       one bit flipped in u (two) and in v (two) giving the model's K-bar, and the recombined streams at the unit ports, u-hat and
        r-hat in the ``dhk_poly`` banks, the lane result of every coefficient and
        the match bit against the model's trace. It also measures latency, fresh
        bits per consumer and enabled cycles per unit for each set, and the idle
        figures.
    * - ``top_encaps``
-     - ENCAPS at all sizes: c and K against the model, OpenSSL decapsulates c
-       to K. ek with a value of q gives EK_MODULUS and writes nothing.
+     - ENCAPS at all sizes under both policies: c and K against the model,
+       OpenSSL decapsulates c to K. An ek value of 3329 or 4095 at the first,
+       a middle or the last coefficient gives EK_MODULUS and writes nothing.
    * - ``top_keygen``
-     - KEYGEN from entropy-model seeds: ek against the model, OpenSSL imports
-       it, then DECAPS of an OpenSSL ciphertext agrees.
+     - KEYGEN from entropy-model seeds under both policies: ek against the
+       model, OpenSSL imports it, then DECAPS of an OpenSSL ciphertext agrees.
+       KEYGEN over a resident key.
    * - ``top_import_errors``
      - dk with a wrong H(ek) (HASH_MISMATCH), dk with a bad ek value
        (EK_MODULUS), ENCAPS of an ek with a value of q, dk with s values from
@@ -150,10 +152,11 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        first cycle after each, banks and stores read back zero after the
        sweep. The doorbell after ``i_rst_n`` uses the rings at their reset
        address and size, and its IMPORT must end in an OK record and a slot
-       that matches the model's key.
+       that matches the model's key. Also the timing of ``i_es_error`` in and
+       outside the load phase, and the ring registers written while busy.
    * - ``top_keybus``
-     - Key-bus delivery with random ready, timeout, abort and soft reset
-       during the offer, ENCAPS and KEYGEN under the key-bus policy,
+     - Key-bus delivery with random ready, timeout and KEYBUS_TIMEOUT of
+       zero, abort and soft reset during the offer, ENCAPS and KEYGEN under the key-bus policy,
        KEYBUS_LOCK forcing the key bus.
    * - ``top_entropy_errors``
      - RNG_UNDERFLOW and XOF_LIMIT in mid-compute of KEYGEN, ENCAPS and
