@@ -409,8 +409,9 @@ freedom. A histogram with fewer than 5 expected samples in a cell fails.
 The test pairs neither shares of different coefficients or positions nor the
 high bits of one share with the low bits of another. It says nothing about
 transitions in a register, which the transition rule of the architecture notes
-and the netlist checks cover. A run takes 77 to 92 s of one core
-(``dv/run_tests.sh`` on its seed, wall time in the log).
+and the netlist checks cover. A run alone takes 77 to 92 s of one core
+(``dv/run_tests.sh`` on its seed, wall time in the log), and in the last
+``make ci``, beside the other stages, it took 367 s.
 
 The test bugs T01 (no refresh after use) and T02 (zero residues into
 ``dhk_keyslot``) also fail this test at its ``s_hat`` and ``fixed_vs_fixed``
