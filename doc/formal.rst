@@ -501,7 +501,7 @@ The join
 ~~~~~~~~
 
 dhk_top contains eleven units, the clock gates and fourteen glue modules. The glue sorts
-into three kinds.
+into four kinds.
 
 .. list-table::
    :header-rows: 1
