@@ -839,6 +839,7 @@ Verification hooks
 * The lane and the message decoder are proved over all share values for d in
   {1, 4, 5, 10, 11}, in parts that compose (SymbiYosys tasks and SMT-LIB
   lemmas, see the formal notes).
-* A Yosys select query on the synthesized netlist shows that each random bit
-  drives exactly one gadget input, and that no share's cone reaches another
-  share except through the share gates of the unmask points.
+* A Yosys select query on the synthesized netlist (``make netlist-check``,
+  outside CI) shows that each random bit drives exactly one gadget input, and
+  that no share's cone reaches another share except through the share gates
+  of the unmask points.
