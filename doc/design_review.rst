@@ -165,10 +165,11 @@ as a known issue runs in the suite but does not pass yet.
      - Each input share is ANDed with a registered enable in its own preserved
        gate module before any combining logic, and the netlist check covers
        the gates.
-     - ``make netlist-check`` per unit (``dhk_poly``, ``dhk_keyslot``, ``dhk_cbd``,
-       ``dhk_mkeccak``, ``dhk_decode``) and the unmask assertions
-       in ``dhk_unmask_arith``. On ``dhk_top`` all four checks pass, the
-       cell-level share check among them.
+     - ``make netlist-check`` per unit (``dhk_keyslot``, ``dhk_cbd``,
+       ``dhk_mkeccak``, ``dhk_decode``, and ``dhk_poly`` for checks B to D,
+       because it has no random input) and the a_closed_when_idle assertions
+       of ``dhk_unmask_arith`` and ``dhk_unmask_bool``. On ``dhk_top`` all
+       four checks pass, the cell-level share check among them.
    * - S3
      - A refused or queued-then-aborted IMPORT or KEYGEN still cleared and
        zeroized its target, so one malformed descriptor destroyed a valid
