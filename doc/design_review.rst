@@ -261,20 +261,24 @@ findings.
        10,434 + W).
      - ``top_decaps`` and ``top_enables``.
 
-The reviewer also worked through these points and found them sound: each
-lane step's operands and threshold reach its gadgets in exactly the cycles its
-gate is open, from the carry-save stage to the last comparator step at 34
-cycles; the decode window covers the gadget window of the first to the last
-coefficient and does not overlap the message conversion draws; each
-``dhk_pams`` row window covers the lane and the flag gadget, and the SELECT
-window covers the fold and the key chunks; the two partial match flags lose no
-result for any pattern of up to 14 cycles with the fold 2 to 5 cycles after the
-last result, so a mismatch in the first or last coefficient selects K-bar at
-every width; the lane keeps 39 gadgets and 117 fresh bits a coefficient; and
-the link of the ``dhk_cbd`` windows only removes barriers, leaving compute
-cycles and enable figures unchanged. A stop can now wait up to about 690
-cycles longer (KEYGEN at ML-KEM-512), within the bounds of the interface
-specification.
+The reviewer also worked through these points and found them sound:
+
+* The operands and threshold of each lane step reach its gadgets in exactly
+  the cycles its gate is open, from the carry-save stage to the last
+  comparator step at 34 cycles.
+* The decode window covers the gadget window of the first to the last
+  coefficient and does not overlap the message conversion draws.
+* Each ``dhk_pams`` row window covers the lane and the flag gadget, and the
+  SELECT window covers the fold and the key chunks.
+* The two partial match flags lose no result for any pattern of up to 14
+  cycles with the fold 2 to 5 cycles after the last result, so a mismatch in
+  the first or last coefficient selects K-bar at every width.
+* The lane keeps 39 gadgets and 117 fresh bits a coefficient.
+* The link of the ``dhk_cbd`` windows only removes barriers, leaving compute
+  cycles and enable figures unchanged.
+
+A stop can now wait up to about 690 cycles longer (KEYGEN at ML-KEM-512). The
+interface specification sets no bound on a stop while a job runs.
 
 Review of the stop paths
 ------------------------
@@ -366,13 +370,19 @@ is busy. An abort aimed at each of 320 barrier steps across the twelve programs
        ``top_stop_edges:rng_underflow-decaps768-read_s``, which fail on the
        earlier RTL, the underflow checks of ``keyslot``, test bug T08.
 
-The reviewer found these sound: the chi gadgets of ``dhk_mkeccak``, which
-request their own draws a cycle ahead and gate operands and fresh bits with the
-same feed enable; the ``dhk_cbd`` gadgets, whose windows are fixed in length,
-linked to their run and keep running after a stop; the lanes of ``dhk_decode``
-and ``dhk_pams`` and the flag gadget, for the same reason; the z refresh of
-READ_Z and FILL_Z, whose window and command sit in one step; and ``dhk_poly``,
-which takes no fresh bits. No gadget needs one draw across several cycles.
+The reviewer found these sound:
+
+* the chi gadgets of ``dhk_mkeccak``, which request their own draws a cycle
+  ahead and gate operands and fresh bits with the same feed enable,
+* the ``dhk_cbd`` gadgets, whose windows are fixed in length, linked to their
+  run and keep running after a stop,
+* the lanes of ``dhk_decode`` and ``dhk_pams`` and the flag gadget, for the
+  same reason,
+* the z refresh of READ_Z and FILL_Z, whose window and command sit in one
+  step,
+* ``dhk_poly``, which takes no fresh bits.
+
+No gadget needs one draw across several cycles.
 
 Review of dhk_xof
 -----------------
