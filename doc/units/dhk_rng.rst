@@ -255,17 +255,17 @@ Test              What it checks
 ================  =======================================================================
 rng               Every consumer register, residue lane and o_res_cbd against dhk::Trivium
                   and the packing rule above, over four reseeds with 5,000 random
-                  allocations each (CBD draws included); nothing moves over 2,000 idle
-                  cycles; 200,000 cycles at three residues a cycle alongside the Keccak
-                  and a lane never run dry (lowest level 63 of 82); 100,000 CBD draws
-                  every second cycle alongside the Keccak never run dry (lowest level
-                  after a pop 78 of 108); seed words land in share-group order; an
+                  allocations each (CBD draws included). Nothing moves over 2,000 idle
+                  cycles. Neither buffer runs dry over 200,000 cycles at three residues a
+                  cycle beside the Keccak and a lane (lowest level 63 of 82), or over
+                  100,000 CBD draws every second cycle beside the Keccak (lowest level
+                  after a pop 78 of 108). Seed words land in share-group order. An
                   entropy error gives o_es_failure and clears the seed, and an error
                   shown with or without a word, in a reseed or a secret draw, ends the
-                  command in the next cycle with o_es_ready low; RNG_CLEAR; a reset
-                  in the middle of a reseed takes no word, and a reseed issued in the
-                  first cycle after it gives the right keystream; the assertions fire on
-                  a CBD draw beside dhk_pams, on CBD draws in consecutive cycles and on a
+                  command in the next cycle with o_es_ready low. RNG_CLEAR. A reset in
+                  the middle of a reseed takes no word, and a reseed issued in the first
+                  cycle after it gives the right keystream. The assertions fire on a CBD
+                  draw beside dhk_pams, on CBD draws in consecutive cycles and on a
                   1,099-bit allocation.
 rng_reject        With all chunks forced to 0xFFF, a full buffer gives RNG_UNDERFLOW on the 28th
                   draw of three, the lanes stay below q and the next reseed clears the flag.
