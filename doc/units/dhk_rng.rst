@@ -262,9 +262,10 @@ rng               Every consumer register, residue lane and o_res_cbd against dh
                   after a pop 78 of 108). Seed words land in share-group order. An
                   entropy error gives o_es_failure and clears the seed, and an error
                   shown with or without a word, in a reseed or a secret draw, ends the
-                  command in the next cycle with o_es_ready low. RNG_CLEAR. A reset in
-                  the middle of a reseed takes no word, and a reseed issued in the first
-                  cycle after it gives the right keystream. The assertions fire on a CBD
+                  command in the next cycle with o_es_ready low. RNG_CLEAR leaves the
+                  seeds, the keyslot bits and the residues zero. A reset in the middle
+                  of a reseed takes no word, and a reseed issued in the first cycle
+                  after it gives the right keystream. The assertions fire on a CBD
                   draw beside dhk_pams, on CBD draws in consecutive cycles and on a
                   1,099-bit allocation.
 rng_reject        With all chunks forced to 0xFFF, a full buffer gives RNG_UNDERFLOW on the 28th
