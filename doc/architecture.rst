@@ -241,43 +241,46 @@ reach an unmask point.
 Probing arguments
 ~~~~~~~~~~~~~~~~~
 
-HPC2 is glitch-robust 2-PINI, and the linear logic between gadgets acts on one domain at a
-time, so most of the datapath rests on trivial composition. Two pieces are our own
-construction and are argued here by hand: ``dhk_mul_arith`` and the Boolean-to-arithmetic
-conversion ``dhk_cbd_b2a`` built from two of them. The argument has not been checked with
-a leakage tool.
+HPC2 is glitch-robust 2-PINI, and the linear logic between gadgets acts on one
+domain at a time, so most of the datapath rests on trivial composition. Two
+pieces are our own construction and are argued here by hand: ``dhk_mul_arith``
+and the Boolean-to-arithmetic conversion ``dhk_cbd_b2a`` built from two of
+them. The argument has not been checked with a leakage tool.
 
-We use glitch-extended probes. A probe on a wire observes every register output and
-every input of the gadget in the combinational cone of that wire, and a probe on a
-register input is the same as a probe on the logic that drives it. The adversary places
-two probes. Residues are uniform mod q and each is used by one gadget evaluation. The
-operands of a conversion are a Boolean sharing (x_0, x_1, x_2) of a bit x, produced by
-HPC2 gadgets and share-wise XORs. Transitions are not part of this argument, with one
-exception that the RTL settles. A residue held while an operand changes would let a
-transition on the two step-2 product registers show s_2 P_0 and s_2 M_1, which gives x
-whenever x_0 ^ x_1 = 1. The draws of a run end CBD_DRAW_TAIL (10) cycles after the last
-extraction, before the step-2 operands of the last coefficient fall to zero, and after
-the last draw the popcount gadgets still turn out new sharings of zero, which changed the
-conversion operands under a held draw in the idle part of the cbd test. dhk_cbd therefore
-forces the operands and the residues of each step to zero together outside the two cycles
-in which the step holds a coefficient, so a held residue only ever meets a zero operand,
-and every coefficient enters each step with a draw that no earlier coefficient used.
-Assertions in dhk_cbd check both rules (unit notes of dhk_cbd, randomness). The
-comparison lanes of dhk_pams and dhk_decode follow the same rule for every HPC2 gadget
-(masked comparison, below).
+We use glitch-extended probes. A probe on a wire observes every register
+output and every input of the gadget in the combinational cone of that wire,
+and a probe on a register input is the same as a probe on the logic that
+drives it. The adversary places two probes. Residues are uniform mod q and
+each is used by one gadget evaluation. The operands of a conversion are a
+Boolean sharing (x_0, x_1, x_2) of a bit x, produced by HPC2 gadgets and
+share-wise XORs. Transitions are not part of this argument, with one exception
+that the RTL settles. A residue held while an operand changes would let a
+transition on the two step-2 product registers show s_2 P_0 and s_2 M_1, which
+gives x whenever x_0 ^ x_1 = 1. The draws of a run end CBD_DRAW_TAIL (10)
+cycles after the last extraction, before the step-2 operands of the last
+coefficient fall to zero, and after the last draw the popcount gadgets still
+turn out new sharings of zero, which changed the conversion operands under a
+held draw in the idle part of the cbd test. dhk_cbd therefore forces the
+operands and the residues of each step to zero together outside the two cycles
+in which the step holds a coefficient, so a held residue only ever meets a
+zero operand, and every coefficient enters each step with a draw that no
+earlier coefficient used. Assertions in dhk_cbd check both rules (unit notes
+of dhk_cbd, randomness). The comparison lanes of dhk_pams and dhk_decode
+follow the same rule for every HPC2 gadget (masked comparison, below).
 
-The argument repeatedly uses one rule: a value u + rho, or s (u + rho) with s in
-{1, q - 1}, where rho is a residue that no other observed value contains, is uniform and
-independent of everything else, so it can be dropped from the observation.
+The argument repeatedly uses one rule: a value u + rho, or s (u + rho) with s
+in {1, q - 1}, where rho is a residue that no other observed value contains,
+is uniform and independent of everything else, so it can be dropped from the
+observation.
 
 dhk_mul_arith
 ^^^^^^^^^^^^^
 
-The gadget takes an arithmetic sharing (a_0 .. a_(j-1)) over the domains below j, a sign
-b in {1, q - 1} held in domain j, refresh residues rho_i and mask residues r_i
-(i < j). It outputs c_i = b (a_i + rho_i) + r_i for i < j and
-c_j = -b (rho_0 + ... + rho_(j-1)) - (r_0 + ... + r_(j-1)). Every glitch-extended
-probe observes one of these sets:
+The gadget takes an arithmetic sharing (a_0 .. a_(j-1)) over the domains below
+j, a sign b in {1, q - 1} held in domain j, refresh residues rho_i and mask
+residues r_i (i < j). It outputs c_i = b (a_i + rho_i) + r_i for i < j and
+c_j = -b (rho_0 + ... + rho_(j-1)) - (r_0 + ... + r_(j-1)). Every
+glitch-extended probe observes one of these sets:
 
 .. list-table::
    :header-rows: 1
@@ -299,33 +302,37 @@ probe observes one of these sets:
      - c_i
      - c_j
 
-The refresh is registered, so no cone holds a_i together with b. A single probe therefore
-holds at most one of the inputs a_0 .. a_(j-1), b in the clear, and every other value in
-it is masked by a residue it does not contain. A second probe can add one more input in
-the clear, and it can unmask a value of the first probe only if it holds that residue:
+The refresh is registered, so no cone holds a_i together with b. A single
+probe therefore holds at most one of the inputs a_0 .. a_(j-1), b in the
+clear, and every other value in it is masked by a residue it does not contain.
+A second probe can add one more input in the clear, and it can unmask a value
+of the first probe only if it holds that residue:
 
 * rho_i is held only by the refresh sums. Joined with a product select or masking add of
   domain i it gives (a_i, b) or b a_i, two inputs.
 * r_i is held only by the masking adds, which hold no input in the clear. Joined with an
   output register it gives b (a_i + rho_i) or the sum for domain j, still masked by rho.
 
-So every pair of probes is a function of at most two of a_0 .. a_(j-1), b, together with
-values that are uniform and independent of them. An output probe on c_i is uniform by
-itself (r_i), and with one further probe it needs at most the input of that probe.
+So every pair of probes is a function of at most two of a_0 .. a_(j-1), b,
+together with values that are uniform and independent of them. An output probe
+on c_i is uniform by itself (r_i), and with one further probe it needs at most
+the input of that probe.
 
 Conversion in dhk_cbd_b2a
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Let s_k = 1 - 2 x_k mod q. Step 1 is dhk_mul_arith with j = 1, a_0 = x_0, b = s_1 and
-residues rho and r, followed by adding x_1 in domain 1. It leaves the two-share sharing
+Let s_k = 1 - 2 x_k mod q. Step 1 is dhk_mul_arith with j = 1, a_0 = x_0,
+b = s_1 and residues rho and r, followed by adding x_1 in domain 1. It leaves the
+two-share sharing
 
   P_0 = s_1 (x_0 + rho) + r,   M_1 = -s_1 rho - r + x_1,   P_0 + M_1 = x_0 ^ x_1.
 
-Step 2 is dhk_mul_arith with j = 2 on (P_0, M_1), b = s_2 and residues rho_a, rho_b,
-r_a, r_b, followed by adding x_2 in domain 2. The delay registers of x_1 and x_2 each
-hold one share. x depends on all three input shares, and any two of them are independent
-of x, so it is enough to show that no pair of probes depends on all three. We split the
-pairs by the step each probe sits in.
+Step 2 is dhk_mul_arith with j = 2 on (P_0, M_1), b = s_2 and residues rho_a,
+rho_b, r_a, r_b, followed by adding x_2 in domain 2. The delay registers of
+x_1 and x_2 each hold one share. x depends on all three input shares, and any
+two of them are independent of x, so it is enough to show that no pair of
+probes depends on all three. We split the pairs by the step each probe sits
+in.
 
 * Both probes in step 1. x_2 is not observed.
 * Both probes in step 2. Step 2 sees x_0 and x_1 only through (P_0, M_1), which is a
@@ -341,15 +348,17 @@ pairs by the step each probe sits in.
   single step-1 probe holds both x_0 and x_1 in the clear: the product select sees
   (x_0 + rho, x_1), and the fold into domain 1 sees (-s_1 rho - r, x_1).
 
-No pair of glitch-extended probes depends on x. For composition the same cases give the
-PINI form: each output share is uniform (r_a, r_b), an output probe together with one
-other probe needs at most the input share of that probe's domain, and an internal pair
-needs at most two input shares. With the popcount gadgets (HPC2) before the conversion and
-share-wise additions after it, dhk_cbd composes under the PINI rule.
+No pair of glitch-extended probes depends on x. For composition the same cases
+give the PINI form: each output share is uniform (r_a, r_b), an output probe
+together with one other probe needs at most the input share of that probe's
+domain, and an internal pair needs at most two input shares. With the popcount
+gadgets (HPC2) before the conversion and share-wise additions after it,
+dhk_cbd composes under the PINI rule.
 
-Two points are essential. The step-1 refresh is registered, so the product cone never
-holds x_0 and x_1 together. Without it that cone with a probe on x_2 would show x. Each
-residue is also used once, so the conversion costs six residues a bit.
+Two points are essential. The step-1 refresh is registered, so the product
+cone never holds x_0 and x_1 together. Without it that cone with a probe on
+x_2 would show x. Each residue is also used once, so the conversion costs six
+residues a bit.
 
 Comparison lane
 ---------------
@@ -537,8 +546,8 @@ Fresh-bit budget
 ~~~~~~~~~~~~~~~~
 
 The figure that must stay under 3,000,000 for an ML-KEM-768 decapsulation
-counts the bits loaded into consumer registers and sampler chunks. A residue costs 16 bits of chunks in the general sampler and about 16 in the
-CBD path.
+counts the bits loaded into consumer registers and sampler chunks. A residue
+costs 16 bits of chunks in the general sampler and about 16 in the CBD path.
 
 .. list-table::
    :header-rows: 1
@@ -642,10 +651,10 @@ window would leave the lane running through all 256 coefficients on one held
 draw. Assertions in ``dhk_seq`` (a_stop_after_cbd_windows,
 a_stop_after_lane_windows and a_stop_after_residue_window) check that no stop
 falls while one of these windows is still to be loaded. With the links, a stop
-that arrives just after DECODE_OP_START in DECAPS-512 waits up to 296 cycles for
-its barrier, and one just after a row command up to 261 cycles. Both are well inside the longest
-compute stretch without a barrier (J beside the decryption, 2,548 cycles in
-DECAPS-768).
+that arrives just after DECODE_OP_START in DECAPS-512 waits up to 296 cycles
+for its barrier, and one just after a row command up to 261 cycles. Both are
+well inside the longest compute stretch without a barrier (J beside the
+decryption, 2,548 cycles in DECAPS-768).
 
 The IMPORT window is the exception, because the load it feeds spans the whole
 program and has no stream to link to. The step of the closing RNG_CLEAR closes

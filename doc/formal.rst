@@ -3,13 +3,13 @@ Formal proofs
 
 The proofs cover the control that simulation reaches least often: queue and ring
 bookkeeping in dhk_host, burst shape and ordering in dhk_dma, the tracking FIFOs, slot
-ownership and the key bus in dhk_keyslot, and the synchronizer and RAM wrappers. They
-also cover the comparison lane against Compress_d, and two-copy miters that show the
-sequencer and the unit handshakes independent of keys and ciphertexts. For the control
-proofs each unit is wrapped in a checker module in ``dv/formal`` that instantiates it as ``u_dut``, models
-its environment with assumptions, and states the properties. The checker reads internal
-state through hierarchical names where a property or an induction invariant needs it. The
-unit RTL is not changed for the proofs.
+ownership and the key bus in dhk_keyslot, and the synchronizer and RAM wrappers. They also
+cover the comparison lane against Compress_d, and two-copy miters that show the sequencer
+and the unit handshakes independent of keys and ciphertexts. For the control proofs each
+unit is wrapped in a checker module in ``dv/formal`` that instantiates it as ``u_dut``,
+models its environment with assumptions, and states the properties. The checker reads
+internal state through hierarchical names where a property or an induction invariant needs
+it. The unit RTL is not changed for the proofs.
 
 Every property is written twice in its checker. Under ``FORMAL`` it is a clocked
 ``assert property`` of one expression, which is the form Yosys accepts. Otherwise it is a
@@ -254,10 +254,10 @@ on its own core with c and d tied to one.
 The lemmas are stated over integers because bit-vector solvers do not close them. A
 bit-vector form of the switching error alone ran out of its limit with both yices and
 bitwuzla, at 300 s with the floors written as divisions and at 150 s with quotient and
-remainder constraints. Over integers yices answers every lemma in well under a second. Before the
-lemmas were committed, each was checked to answer ``sat`` with a tightened bound, and four
-faults in a copy of dhk_lane_core (anchor offset, threshold offset, a share one cycle
-early, the upper bound off by one code) each failed the ``stages`` task.
+remainder constraints. Over integers yices answers every lemma in well under a second.
+Before the lemmas were committed, each was checked to answer ``sat`` with a tightened
+bound, and four faults in a copy of dhk_lane_core (anchor offset, threshold offset, a
+share one cycle early, the upper bound off by one code) each failed the ``stages`` task.
 
 The end-to-end property is kept as a long run outside ``make formal`` in
 ``dv/formal/long/lane_full.sby`` (define ``LANE_FULL``, tasks ``d1``, ``d4``, ``d5``,
@@ -401,10 +401,10 @@ exactly that way. ``long/top_miter_full.sby`` runs the same miter on the whole e
      - pass
      - 662 s
 
-The times are wall clock with the two runs side by side on a shared machine. Yices spends about 10 s on each of the first steps of the whole engine and four to five
-minutes on step 7, which is why the whole-engine run is kept out of ``make formal``. With
-the cut, step 9 was still open after ten minutes, so neither run reaches a fifth cycle
-within that time.
+The times are wall clock with the two runs side by side on a shared machine. Yices spends
+about 10 s on each of the first steps of the whole engine and four to five minutes on step
+7, which is why the whole-engine run is kept out of ``make formal``. With the cut, step 9
+was still open after ten minutes, so neither run reaches a fifth cycle within that time.
 
 At this depth the engine is still in its reset sweep, and the host fetches no descriptor
 until the sweep ends, so no job, DMA load or unit command falls inside the bound. The runs
@@ -476,9 +476,10 @@ covers a 264-cycle permutation, and a J of 3,385 cycles, at depth 2.
 All four run ``smtbmc yices`` in ``prove`` mode at depth 2 under ``make formal``, with a
 900 s limit in each ``.sby``. A pass is a k-induction proof, so it holds at every depth.
 The times are wall clock on the shared machine, the longer figure under heavier load, and
-are mostly elaboration. The solver takes under a second. The flop bits are those of both copies after the cone reduction.
-The invariant registers are internal names, so a unit change that renames one makes its
-miter fail to elaborate, and the list must then be brought up to date.
+are mostly elaboration. The solver takes under a second. The flop bits are those of both
+copies after the cone reduction. The invariant registers are internal names, so a unit
+change that renames one makes its miter fail to elaborate, and the list must then be
+brought up to date.
 
 Without the invariants, ``abc pdr`` did not finish the dhk_cbd miter within 300 s. To
 check that the miters can fail, each was run on a copy of its unit with one control term

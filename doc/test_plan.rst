@@ -372,11 +372,12 @@ the two secrets give the same cells (fixed against fixed). The two-sample test
 asks only whether the secrets can be told apart. A bias that is the same for
 both secrets passes it, and a difference between them fails it even where the
 expected cells of one secret could not be modelled exactly. Cells that are
-empty in both samples are dropped, and each one removes a degree of freedom. The 54 tests (six quantity and binning rows, three pairs,
-three tests) share an overall significance of 0.001, so each uses 0.001 / 54
-after the Bonferroni correction. The test computes each threshold from the
-regularized incomplete gamma function, which gives 359.02 at 255 degrees of
-freedom. A histogram with fewer than 5 expected samples in a cell fails.
+empty in both samples are dropped, and each one removes a degree of freedom.
+The 54 tests (six quantity and binning rows, three pairs, three tests) share
+an overall significance of 0.001, so each uses 0.001 / 54 after the Bonferroni
+correction. The test computes each threshold from the regularized incomplete
+gamma function, which gives 359.02 at 255 degrees of freedom. A histogram with
+fewer than 5 expected samples in a cell fails.
 
 .. list-table::
    :header-rows: 1

@@ -179,9 +179,9 @@ until the next command, the unit:
 
 The flag is latched in stop_r, so a change of the flag during the run cannot reopen the
 windows. The flag also rises when another residue consumer runs dry. The job fails then as
-well, so the unit stops in the same way. Extraction, tokens, o_busy and o_done run exactly as in a normal run, and the
-coefficients that follow are discarded with the job. The extra gates are ANDs on
-register outputs and leave the pipeline depth unchanged.
+well, so the unit stops in the same way. Extraction, tokens, o_busy and o_done run exactly
+as in a normal run, and the coefficients that follow are discarded with the job. The extra
+gates are ANDs on register outputs and leave the pipeline depth unchanged.
 
 The fresh-draw assertions do not apply after the failure. These take their place:
 
@@ -230,16 +230,17 @@ CBD_MESSAGE   256 message bits to shares of 1665 m'
 Verification
 ------------
 
-The cbd test runs three polynomials at each eta from dhk::prf output with fresh
-sharings, three sets of 256 message bits, and checks every recombined coefficient
-against dhk::sample_cbd or Decompress_1 and every share below q. A reset in the middle of
-a polynomial is followed by a command in the first cycle after reset, and that polynomial
+The cbd test runs three polynomials at each eta from dhk::prf output with fresh sharings,
+three sets of 256 message bits, and checks every recombined coefficient against
+dhk::sample_cbd or Decompress_1 and every share below q. A reset in the middle of a
+polynomial is followed by a command in the first cycle after reset, and that polynomial
 must come out right. Two polynomials from different PRF output see a residue failure 300
 cycles after their command. Both must deliver 256 coefficients, and the coefficients
-extracted at or after the failure must recombine to the same values in both runs. With no command and no allocation the outputs hold still over 1,000
-cycles. The message latency is checked to be 21 cycles for every bit. For uniformity, the
-input is fixed (all PRF bytes zero, or all message bits one) and each single output share
-is binned into 64 bins over 5,120 samples. The chi-square statistic with 63 degrees of freedom must stay under 103.4
+extracted at or after the failure must recombine to the same values in both runs. With no
+command and no allocation the outputs hold still over 1,000 cycles. The message latency is
+checked to be 21 cycles for every bit. For uniformity, the input is fixed (all PRF bytes
+zero, or all message bits one) and each single output share is binned into 64 bins over
+5,120 samples. The chi-square statistic with 63 degrees of freedom must stay under 103.4
 (p = 0.001). The test prints the statistics below on its registered seed.
 
 ==========  ==============  ==================

@@ -190,10 +190,10 @@ i_abort is dropped, so an IMPORT or OPEN issued in that cycle leaves its slot un
 A read in that cycle is taken, for the reason given under Masking and refresh.
 
 A zeroize clears the slot's valid bit, parameter set and policy in the cycle after the
-request, then writes zero to its secret words, all 384 words of its public region and its z flops. It
-waits until every store is idle, so a read that was running at an i_abort finishes
-first. o_zeroize_busy is low again 386 cycles after a KS_ZEROIZE command when no other
-zeroize is pending. The host must hold the next job while o_zeroize_busy is high.
+request, then writes zero to its secret words, all 384 words of its public region and its
+z flops. It waits until every store is idle, so a read that was running at an i_abort
+finishes first. o_zeroize_busy is low again 386 cycles after a KS_ZEROIZE command when no
+other zeroize is pending. The host must hold the next job while o_zeroize_busy is high.
 
 A zeroize gives way to a command that needs any of the three stores. The command takes
 its store in its usual cycle, the region goes back to pending, and the zeroize

@@ -200,5 +200,5 @@ three PRF calls per parameter set four times over, and compares with the model:
 On the registered seed the test completes 177 permutations, and every one of them takes
 264 cycles and 115,200 fresh bits.
 
-The test reads the state register of each share domain and the phase through Verilator's public access
-(``dv/unit/mkeccak/public.vlt``), because they are not on the ports.
+The test reads the state register of each share domain and the phase through Verilator's
+public access (``dv/unit/mkeccak/public.vlt``), because they are not on the ports.

@@ -4,10 +4,11 @@ dhk_top
 Design
 ------
 
-dhk_top holds the eleven units, one clock gate per unit clock and the glue that joins
-unit streams whose widths or timing differ. Apart from wiring, dhk_top itself holds only
-the source muxes of a few public streams. Every register outside the units sits in a small module in ``rtl/top``, and every such module
-keeps each share domain in its own register and never combines shares.
+dhk_top holds the eleven units, one clock gate per unit clock and the glue that joins unit
+streams whose widths or timing differ. Apart from wiring, dhk_top itself holds only the
+source muxes of a few public streams. Every register outside the units sits in a small
+module in ``rtl/top``, and every such module keeps each share domain in its own register
+and never combines shares.
 
 The glue registers are clocked by the gated clock of dhk_seq, because every one of
 them changes only during a job or the reset sweep, when dhk_seq runs. While the engine
