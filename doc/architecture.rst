@@ -654,7 +654,7 @@ falls while one of these windows is still to be loaded. With the links, a stop
 that arrives just after DECODE_OP_START in DECAPS-512 waits up to 296 cycles
 for its barrier, and one just after a row command up to 261 cycles. Both are
 well inside the longest compute stretch without a barrier (J beside the
-decryption, 2,548 cycles in DECAPS-768).
+decryption, 1,464 cycles in DECAPS-512).
 
 The IMPORT window is the exception, because the load it feeds spans the whole
 program and has no stream to link to. The step of the closing RNG_CLEAR closes
