@@ -52,10 +52,11 @@ testbench of their own.
        modulus check, encode and decode of ek, dk and c, output commit rule,
        with random ready and response delays.
    * - ``pams``
-     - The lane against ``lane_match`` of the model for every width, x on both
-       sides of every interval edge, the accumulate over a polynomial, and the
-       K selection, with fresh bits held outside the draw windows so that the
-       held-draw assertions see idle cycles.
+     - Model decapsulations at all three sizes (valid, one bit flipped in u,
+       one in v) with K against the model, then one code broken at a time at
+       ML-KEM-1024 (both ends of every polynomial and random positions)
+       giving K-bar, and the select latency, with fresh bits held outside the
+       draw windows so that the held-draw assertions see idle cycles.
    * - ``decode``
      - Compress\ :sub:`1` of shared w against the model, including 832, 833,
        2496 and 2497, with fresh bits held outside the draw window.
