@@ -117,8 +117,8 @@ as a known issue runs in the suite but does not pass yet.
      - high
      - Each instance advances by the multiple of 64 bits the step needs, and
        the testbench reports generated as well as consumed bits.
-     - ``top_decaps``: 2,794,124 bits loaded and 3,103,168 generated for an ML-KEM-768
-       decapsulation.
+     - ``top_decaps``: 2,797,088 bits loaded and 3,106,496 generated for an
+       ML-KEM-768 decapsulation.
    * - R9
      - The residue buffer had no chunk supply of its own and had to absorb
        every rejection of a job, which needs hundreds to over ten thousand
@@ -165,10 +165,11 @@ as a known issue runs in the suite but does not pass yet.
      - Each input share is ANDed with a registered enable in its own preserved
        gate module before any combining logic, and the netlist check covers
        the gates.
-     - ``make netlist-check`` per unit (``dhk_poly``, ``dhk_keyslot``, ``dhk_cbd``,
-       ``dhk_mkeccak``, ``dhk_decode``) and the unmask assertions
-       in ``dhk_unmask_arith``. On ``dhk_top`` all four checks pass, the
-       cell-level share check among them.
+     - ``make netlist-check`` per unit (``dhk_keyslot``, ``dhk_cbd``,
+       ``dhk_mkeccak``, ``dhk_decode``, and ``dhk_poly`` for checks B to D,
+       because it has no random input) and the a_closed_when_idle assertions
+       of ``dhk_unmask_arith`` and ``dhk_unmask_bool``. On ``dhk_top`` all
+       four checks pass, the cell-level share check among them.
    * - S3
      - A refused or queued-then-aborted IMPORT or KEYGEN still cleared and
        zeroized its target, so one malformed descriptor destroyed a valid
@@ -204,7 +205,10 @@ The reviewers also worked through these points and found them sound: the hash
 inputs and permutation counts (17 masked permutations for an ML-KEM-768
 decapsulation), the compression widths, the switching error bound and the
 wrap for c = 0, 39 gadgets and 117 fresh bits per lane coefficient, the peak
-draw of 717 bits (756 in the design as built), and the decapsulation estimate of 11,150 to 11,800 cycles.
+draw of 717 bits (756 in the design as built), and the decapsulation
+estimate, which they recomputed as 11,150 to 11,800 cycles against the 11,000
+to 11,800 of the architecture notes. The job as built is longer than both,
+as the architecture notes record.
 
 Review of the masking changes
 -----------------------------
@@ -257,20 +261,24 @@ findings.
        10,434 + W).
      - ``top_decaps`` and ``top_enables``.
 
-The reviewer also worked through these points and found them sound: each
-lane step's operands and threshold reach its gadgets in exactly the cycles its
-gate is open, from the carry-save stage to the last comparator step at 34
-cycles; the decode window covers the gadget window of the first to the last
-coefficient and does not overlap the message conversion draws; each
-``dhk_pams`` row window covers the lane and the flag gadget, and the SELECT
-window covers the fold and the key chunks; the two partial match flags lose no
-result for any pattern of up to 14 cycles with the fold 2 to 5 cycles after the
-last result, so a mismatch in the first or last coefficient selects K-bar at
-every width; the lane keeps 39 gadgets and 117 fresh bits a coefficient; and
-the link of the ``dhk_cbd`` windows only removes barriers, leaving compute
-cycles and enable figures unchanged. A stop can now wait up to about 690
-cycles longer (KEYGEN at ML-KEM-512), within the bounds of the interface
-specification.
+The reviewer also worked through these points and found them sound:
+
+* The operands and threshold of each lane step reach its gadgets in exactly
+  the cycles its gate is open, from the carry-save stage to the last
+  comparator step at 34 cycles.
+* The decode window covers the gadget window of the first to the last
+  coefficient and does not overlap the message conversion draws.
+* Each ``dhk_pams`` row window covers the lane and the flag gadget, and the
+  SELECT window covers the fold and the key chunks.
+* The two partial match flags lose no result for any pattern of up to 14
+  cycles with the fold 2 to 5 cycles after the last result, so a mismatch in
+  the first or last coefficient selects K-bar at every width.
+* The lane keeps 39 gadgets and 117 fresh bits a coefficient.
+* The link of the ``dhk_cbd`` windows only removes barriers, leaving compute
+  cycles and enable figures unchanged.
+
+A stop can now wait up to about 690 cycles longer (KEYGEN at ML-KEM-512). The
+interface specification sets no bound on a stop while a job runs.
 
 Review of the stop paths
 ------------------------
@@ -362,13 +370,19 @@ is busy. An abort aimed at each of 320 barrier steps across the twelve programs
        ``top_stop_edges:rng_underflow-decaps768-read_s``, which fail on the
        earlier RTL, the underflow checks of ``keyslot``, test bug T08.
 
-The reviewer found these sound: the chi gadgets of ``dhk_mkeccak``, which
-request their own draws a cycle ahead and gate operands and fresh bits with the
-same feed enable; the ``dhk_cbd`` gadgets, whose windows are fixed in length,
-linked to their run and keep running after a stop; the lanes of ``dhk_decode``
-and ``dhk_pams`` and the flag gadget, for the same reason; the z refresh of
-READ_Z and FILL_Z, whose window and command sit in one step; and ``dhk_poly``,
-which takes no fresh bits. No gadget needs one draw across several cycles.
+The reviewer found these sound:
+
+* the chi gadgets of ``dhk_mkeccak``, which request their own draws a cycle
+  ahead and gate operands and fresh bits with the same feed enable,
+* the ``dhk_cbd`` gadgets, whose windows are fixed in length, linked to their
+  run and keep running after a stop,
+* the lanes of ``dhk_decode`` and ``dhk_pams`` and the flag gadget, for the
+  same reason,
+* the z refresh of READ_Z and FILL_Z, whose window and command sit in one
+  step,
+* ``dhk_poly``, which takes no fresh bits.
+
+No gadget needs one draw across several cycles.
 
 Review of dhk_xof
 -----------------

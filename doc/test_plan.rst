@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-The engine is verified against one transaction-level reference model
+The engine is tested against one transaction-level reference model
 (``dv/model``), written from FIPS 203 and the interface specification, and
 against OpenSSL's ML-KEM where a second implementation is useful. Expected
 values never come from the RTL. Tests are C++ Verilator harnesses, run on the
@@ -52,20 +52,41 @@ testbench of their own.
        modulus check, encode and decode of ek, dk and c, output commit rule,
        with random ready and response delays.
    * - ``pams``
-     - The lane against ``lane_match`` of the model for every width, x on both
-       sides of every interval edge, the accumulate over a polynomial, and the
-       K selection, with fresh bits held outside the draw windows so that the
-       held-draw assertions see idle cycles.
+     - Model decapsulations at all three sizes (valid, one bit flipped in u,
+       one in v) with K against the model, then one code broken at a time at
+       ML-KEM-1024 (both ends of every polynomial and random positions)
+       giving K-bar, and the select latency, with fresh bits held outside the
+       draw windows so that the held-draw assertions see idle cycles.
    * - ``decode``
      - Compress\ :sub:`1` of shared w against the model, including 832, 833,
        2496 and 2497, with fresh bits held outside the draw window.
    * - ``rng``
      - Trivium keystream against the model's Trivium, steering by
        ``rand_alloc_t``, outputs held while nothing draws, the 768-bit cap,
-       residues below q, RNG_UNDERFLOW with both chunk buses forced out of
-       range through Verilator forceable signals.
+       residues below q, and long runs in which neither buffer runs dry.
+   * - ``rng_reject``
+     - RNG_UNDERFLOW with both chunk buses forced to reject every chunk
+       through Verilator forceable signals. A full general buffer lasts 27
+       draws of three residues and a full CBD buffer six draws of 18, and the
+       flag holds until the next reseed.
    * - ``cbd``
      - CBD for eta 2 and 3 and the message conversion against the model.
+   * - ``rng_cbd``
+     - ``dhk_cbd`` fed by the CBD path of ``dhk_rng``, against the model, with
+       the random inputs of ``dhk_cbd`` changing only at the allocation edges.
+   * - ``lane``
+     - The lane core against ``lane_match`` of the model for every x at every
+       width, both sides of every interval edge under every switching error,
+       results and latency with random idle cycles, and output shares that
+       change with the fresh bits for a fixed split.
+   * - ``seq``
+     - The sequencer with stand-in units: the sweep, every program at every
+       set, ZEROIZE and the error stops against the expected schedule, enabled
+       cycles and draws, and aborts placed between a lane, READ_S or FILL_S
+       command and its draw window.
+
+The ``*_sva`` tests and ``miter_sva`` run the formal checkers in Verilator
+and are described in the formal notes.
 
 Top-level tests
 ---------------
@@ -89,19 +110,21 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
      - One IMPORT and one DECAPS at ML-KEM-768 with every unit-boundary stream
        recombined against the model in dataflow order.
    * - ``top_decaps``
-     - DECAPS at all three sizes with resident keys: K against the model and
-       OpenSSL, ciphertexts with one bit flipped in u and in v giving the
-       model's K-bar, and the recombined streams at the unit ports, u-hat and
+     - DECAPS at all three sizes with two resident keys each and six
+       ciphertexts a key: K against the model and OpenSSL, ciphertexts with
+       one bit flipped in u (two) and in v (two) giving the model's K-bar, and the recombined streams at the unit ports, u-hat and
        r-hat in the ``dhk_poly`` banks, the lane result of every coefficient and
        the match bit against the model's trace. It also measures latency, fresh
        bits per consumer and enabled cycles per unit for each set, and the idle
        figures.
    * - ``top_encaps``
-     - ENCAPS at all sizes: c and K against the model, OpenSSL decapsulates c
-       to K. ek with a value of q gives EK_MODULUS and writes nothing.
+     - ENCAPS at all sizes under both policies: c and K against the model,
+       OpenSSL decapsulates c to K. An ek value of 3329 or 4095 at the first,
+       a middle or the last coefficient gives EK_MODULUS and writes nothing.
    * - ``top_keygen``
-     - KEYGEN from entropy-model seeds: ek against the model, OpenSSL imports
-       it, then DECAPS of an OpenSSL ciphertext agrees.
+     - KEYGEN from entropy-model seeds under both policies: ek against the
+       model, OpenSSL imports it, then DECAPS of an OpenSSL ciphertext agrees.
+       KEYGEN over a resident key.
    * - ``top_import_errors``
      - dk with a wrong H(ek) (HASH_MISMATCH), dk with a bad ek value
        (EK_MODULUS), ENCAPS of an ek with a value of q, dk with s values from
@@ -130,10 +153,11 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        first cycle after each, banks and stores read back zero after the
        sweep. The doorbell after ``i_rst_n`` uses the rings at their reset
        address and size, and its IMPORT must end in an OK record and a slot
-       that matches the model's key.
+       that matches the model's key. Also the timing of ``i_es_error`` in and
+       outside the load phase, and the ring registers written while busy.
    * - ``top_keybus``
-     - Key-bus delivery with random ready, timeout, abort and soft reset
-       during the offer, ENCAPS and KEYGEN under the key-bus policy,
+     - Key-bus delivery with random ready, timeout and KEYBUS_TIMEOUT of
+       zero, abort and soft reset during the offer, ENCAPS and KEYGEN under the key-bus policy,
        KEYBUS_LOCK forcing the key bus.
    * - ``top_entropy_errors``
      - RNG_UNDERFLOW and XOF_LIMIT in mid-compute of KEYGEN, ENCAPS and
@@ -199,11 +223,15 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        rings at the top of the address space, registers in FATAL and through
        a soft reset, slot state during jobs and the interrupt timing (see
        `Specification cases`_).
+   * - ``top_gate``
+     - Power-up, then one IMPORT and one DECAPS at ML-KEM-512 against the
+       model, from the ports of ``dhk_top`` alone, so that ``make gate-top``
+       can run it unchanged on the synthesized netlist.
 
 Every top-level build binds ``dv/sva/dhk_draw_rule.sv``, which checks the
-fresh-draw rule of architecture.rst at every gadget instance of ``dhk_top``
-and prints how many instances of each gadget it checks, so a firing fails the
-running case of any top-level test.
+fresh-draw rule of the architecture notes at every gadget instance of
+``dhk_top``. It prints how many instances of each gadget it checks, and a
+firing fails the running case of any top-level test.
 
 The deliberate test bug T05 of ``dv/mutants/test_bugs.tsv`` ties ``i_stop`` of
 ``dhk_keyslot`` low in ``dhk_top``. The z words that reach the keyslot after a
@@ -344,12 +372,13 @@ the cells for each of the two secrets, and a two-sample chi-square test that
 the two secrets give the same cells (fixed against fixed). The two-sample test
 asks only whether the secrets can be told apart. A bias that is the same for
 both secrets passes it, and a difference between them fails it even where the
-expected cells of one secret could not be modelled exactly. Cells that are empty in both samples are dropped, and each one removes a
-degree of freedom. The 54 tests (six quantity and binning rows, three pairs,
-three tests) share an overall significance of 0.001, so each uses 0.001 / 54
-after the Bonferroni correction. The test computes each threshold from the
-regularized incomplete gamma function, which gives 359.02 at 255 degrees of
-freedom. A histogram with fewer than 5 expected samples in a cell fails.
+expected cells of one secret could not be modelled exactly. Cells that are
+empty in both samples are dropped, and each one removes a degree of freedom.
+The 54 tests (six quantity and binning rows, three pairs, three tests) share
+an overall significance of 0.001, so each uses 0.001 / 54 after the Bonferroni
+correction. The test computes each threshold from the regularized incomplete
+gamma function, which gives 359.02 at 255 degrees of freedom. A histogram with
+fewer than 5 expected samples in a cell fails.
 
 .. list-table::
    :header-rows: 1
@@ -382,8 +411,9 @@ freedom. A histogram with fewer than 5 expected samples in a cell fails.
 The test pairs neither shares of different coefficients or positions nor the
 high bits of one share with the low bits of another. It says nothing about
 transitions in a register, which the transition rule of the architecture notes
-and the netlist checks cover. A run takes 77 to 92 s of one core
-(``dv/run_tests.sh`` on its seed, wall time in the log).
+and the netlist checks cover. A run alone takes 77 to 92 s of one core
+(``dv/run_tests.sh`` on its seed, wall time in the log), and in the last
+``make ci``, beside the other stages, it took 367 s.
 
 The test bugs T01 (no refresh after use) and T02 (zero residues into
 ``dhk_keyslot``) also fail this test at its ``s_hat`` and ``fixed_vs_fixed``
@@ -452,7 +482,8 @@ The mix does not reach the following:
   written alone, and CTRL writes during the sweep,
 * overlapping buffers, and an out_addr that runs past 0xFFFFFFFF.
 
-``make soak`` runs the two tests on the seeds of ``dv/tests/cases/soak_seeds.txt``, three at a time and outside CI.
+``make soak`` runs the two tests on the seeds of
+``dv/tests/cases/soak_seeds.txt``, three at a time and outside CI.
 
 Five tests of the first plan were not built under their own names. Part of
 what they were to check is done by the cases below, and the rest is not built.
@@ -814,55 +845,35 @@ Each case checks:
 Formal and structural checks
 ----------------------------
 
-* The lane and the message decoder are proved with SymbiYosys over all share
-  values for d in {1, 4, 5, 10, 11}, against Compress\ :sub:`d`\ (x) = c.
-* A two-copy miter of ``dhk_seq`` and the handshakes between units, with free
-  data in each copy, shows that control is identical for any two keys and
-  ciphertexts. The proof depth is stated in the README (unbounded for
-  ``dhk_seq`` alone).
-* A two-copy miter of each unit that takes secret or ciphertext data, joined
-  with the ``dhk_seq`` miter through the top-level wiring, covers the whole
-  engine on paper, with the gaps listed in the formal notes.
+The proofs and their depths are listed in the formal notes.
+
+* The lane and the message decoder are proved over all share values for d in
+  {1, 4, 5, 10, 11}, against Compress\ :sub:`d`\ (x) = c, in parts that
+  compose. The link between the parts rests on the valid pipeline and is
+  checked in simulation.
+* A two-copy miter of ``dhk_seq`` is proved unbounded. A two-copy miter of
+  each unit that takes secret or ciphertext data, joined with it through the
+  top-level wiring, covers the whole engine on paper, with the gaps listed in
+  the formal notes. The miter of the whole ``dhk_top`` is bounded and ends
+  inside the reset sweep.
 * ``dhk_host`` properties at small ring sizes: records in ring order, one per
-  descriptor taken, none lost or duplicated, a descriptor taken only with a
-  free completion entry, and progress within a bound.
-* A Yosys select query on the synthesized netlist shows that each random bit
-  drives exactly one gadget input, and that no share's cone reaches another
-  share except through the share gates of the unmask points.
+  descriptor taken, none lost or duplicated, and a descriptor taken only with
+  a free completion entry. Progress of an abort or soft reset is not proved.
+* ``make netlist-check`` runs a Yosys select query on the synthesized netlist
+  (not in CI). It shows that each random bit drives exactly one gadget input,
+  and that no share's cone reaches another share except through the share
+  gates of the unmask points.
 * Each formal property is also written as concurrent SVA and runs in
   Verilator.
 
-Second-review cases
--------------------
+Review cases
+------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 8 92
-
-   * - case
-     - planned test
-   * - S1
-     - The entropy model records the order of the words taken and checks it
-       against the interface specification for KEYGEN and ENCAPS. A netlist
-       query shows that ``i_es_data`` reaches each domain's seed registers
-       without a register common to two domains.
-   * - S2
-     - A netlist query shows a share gate on every input of each unmask
-       module. An assertion in every owning unit holds each unmask enable low
-       outside its operation, and ``top_decaps`` checks that the unmask
-       outputs stay zero during DECAPS.
-   * - S3
-     - IMPORT and KEYGEN over a valid slot refused by each descriptor check,
-       and aborted while queued, leave the slot valid with its key (DECAPS
-       still matches the model). The same jobs aborted after their checks
-       leave the slot empty.
-   * - S4
-     - Completion rings of 1 and 256 entries filled exactly to the brim,
-       with COMP_COUNT and COMP_HEAD checked across the 16-bit wrap.
-   * - S5
-     - IMPORT of a dk whose s encodes values from 3329 to 4095, then DECAPS
-       against the model's decapsulation of the same dk. An ek value of
-       exactly 3329 gives EK_MODULUS.
+The design review names the test or run that covers each of its rows. One
+check planned for S1 is not built: a netlist query showing that ``i_es_data``
+reaches the seed registers of each domain without a register common to two
+domains. S1 rests on the share-group order that the ``rng`` unit test checks
+and on ``top_keygen`` against the model.
 
 Cover points
 ------------
@@ -1022,18 +1033,15 @@ Results
      - measured by
    * - line coverage of ``rtl/``
      - 90 %
-     - 100.0 % (1,760 of 1,760 points)
+     - 99.9 % (1,767 of 1,769 points)
      - ``make test``, ``make coverage``
    * - branch coverage of ``rtl/``
      - 90 %
-     - 99.9 % (1,137 of 1,138 points)
+     - 99.7 % (1,153 of 1,156 points)
      - ``make test``, ``make coverage``
    * - cover properties hit
      - every one
-     - 89 of 92 in the last full run. The other three have since been hit
-       in runs of the tests that reach them (``c_comp_count_wrap`` and
-       ``c_desc_count_wrap`` by ``host``, ``c_doorbell_after_reset`` by
-       ``top_reset``), but not yet in a full run.
+     - 92 of 92
      - ``make test``, ``make coverage``
 
 Measurements
@@ -1129,9 +1137,10 @@ The copy is verilated first. It then takes every object of the main build
 whose inputs, as the compiler's dependency file lists them, are the same in
 the copy, and only the compile units that the mutation changed are compiled
 again. A mutation that changes a model header changes the precompiled header,
-and then every compile unit of that model is compiled again. All seven test
-bugs change it, so each compiles the whole top-level model and takes only the
-Verilator runtime and the testbench objects.
+and then every compile unit of that model is compiled again. The seven test
+bugs of top-level tests (T01 to T07) all change it, so each compiles the whole
+top-level model and takes only the Verilator runtime and the testbench
+objects.
 
 Each row then runs its test:
 
@@ -1157,7 +1166,7 @@ that other jobs share.
 
 The CPU seconds of one full run of the stage, measured by
 ``dv/mutants/run_mutants.sh`` as ``make mutants`` calls it, with
-``MUTANT_JOBS=3`` on a shared machine, were:
+``MUTANT_JOBS=3`` on a shared machine and before T08 was added, were:
 
 .. list-table::
    :header-rows: 1
@@ -1179,12 +1188,18 @@ The CPU seconds of one full run of the stage, measured by
      - 11
      - 76
 
-Nearly all of the stage is the top-level model that every test bug compiles
-in full. The runs take little, because a killed row stops at its first
-failure. A mutant row builds in under 30 s, except M15, whose change to the
-header of ``dhk_mkeccak`` recompiles that model (106 s).
+In that run nearly all of the stage was the top-level model that every test
+bug compiles in full. The runs take little, because a killed row stops at its
+first failure. A mutant row built in under 30 s, except M15, whose change to
+the header of ``dhk_mkeccak`` recompiles that model (106 s).
 
-The Makefile names only the five long top-level tests, to start them first.
+The last ``make ci`` of the tree gave the stage 20,917 CPU seconds, 18,283 of
+them in the verilate step. Under ``make ci`` each unit row then built the
+whole top-level simulator in its copy, because ``UNIT_AFTER`` reached the
+copy through the make flags. The rows now clear it, and the stage has not
+been timed since that change.
+
+The Makefile names only the six long top-level tests, to start them first.
 A new unit test (a folder in ``dv/unit`` with ``files.f``), top-level test
 (``dv/top/tests/*.cpp``), bind module (``dv/coverage/dhk_cover_*.sv``), proof
 (``dv/formal/*.sby`` or ``*.smt2``), mutant or test-bug row is picked up as it
