@@ -199,6 +199,15 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        rings at the top of the address space, registers in FATAL and through
        a soft reset, slot state during jobs and the interrupt timing (see
        `Specification cases`_).
+   * - ``top_spec_b``
+     - Statements of the interface specification that no earlier case
+       checked from the ports: register field widths, the in-use rule on
+       every geometry register, unused fields of KEYGEN and ENCAPS, the order
+       of inputs, entropy, outputs and records on the ports, entropy errors
+       outside the load phase and for a single cycle, the compute phase under
+       a slow source, the cycle from which a record shows in the registers,
+       equal latency per program and the configuration through a soft reset
+       (see `Further specification cases`_).
 
 Every top-level build binds ``dv/sva/dhk_draw_rule.sv``, which checks the
 fresh-draw rule of architecture.rst at every gadget instance of ``dhk_top``
@@ -706,6 +715,114 @@ write that is taken.
 A beat error is placed by a rule on the memory model, on the second or last
 beat of the first c burst with enough beats, since the split into bursts is
 the engine's choice. The case fails if no such burst was issued.
+
+Further specification cases
+---------------------------
+
+``top_spec_b`` is written like ``top_spec``, from the interface specification
+and the ports of ``dhk_top`` alone. We went through the specification
+statement by statement, looked for the case that checks each one from the
+ports, and wrote a case for every statement that had none. The test uses
+ML-KEM-512 keys, with slot 0 under the memory policy and slot 1 under the
+key-bus policy. Every STATUS read of the test also checks that bits 3 and
+31:16 are zero and that QUEUED is at most eight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - case
+     - what it checks
+   * - ``sweep_and_import``
+     - Power-up, the sweep within 2,048 cycles, and the two home keys.
+   * - ``register_widths_and_reserved_bits``
+     - KEYBUS_TIMEOUT keeps all 32 bits of 0xFFFFFFFF, 0x80000001 and
+       0x5A5AA5A5. DESC_TAIL and COMP_HEAD written with bits 31:16 set read
+       back bits 15:0 alone, and the doorbell takes nothing. DESC_SIZE and
+       COMP_SIZE keep 4 through writes of 0x18, 0x80000003, 0x10, 0x100 and
+       0xFFFFFFF8, whose low four bits would give a legal size, and take
+       every value from 0 to 8.
+   * - ``ring_geometry_ignored_while_in_use``
+     - DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE each ignore a write
+       while a DECAPS runs with nothing posted or unread, while one record is
+       unread on an idle engine, and while a descriptor waits behind a full
+       completion ring of one entry. Each takes a write on an idle engine
+       with every record consumed, and the DECAPS still gives the model's K.
+   * - ``keygen_encaps_unused_fields``
+     - ENCAPS naming an empty slot, under the key-bus policy with key_addr
+       at 0xF1 mod 0x100, ends OK with c and the offered K of the model and
+       the slots unchanged. KEYGEN with in_addr 0x13 and key_addr 0xFFFFFFF9
+       ends OK with the model's ek, and a DECAPS of its slot matches the
+       model.
+   * - ``ports_order_of_queued_jobs``
+     - ENCAPS under each policy, KEYGEN and DECAPS under each policy, behind
+       one doorbell, with the consumer ready 40 cycles into each offer. Every
+       result matches the model. On the ports, each job reads its whole input
+       and takes its entropy before its first output, ENCAPS gives K only
+       after the last c response, each record is issued after the last
+       output response and the end of the offer, and no job reads input or
+       takes entropy before the record response of the job ahead.
+   * - ``ek_modulus_reads_whole_input``
+     - IMPORT whose first ek value is 4095 under a matching H(ek), and ENCAPS
+       whose first ek value is 3329. Each ends with EK_MODULUS after reading
+       every input beat exactly once and taking all its entropy words, with
+       no output, and the IMPORT target is left empty.
+   * - ``es_error_outside_load_phase_ignored``
+     - ``i_es_error`` held high on an idle engine, and from the last entropy
+       word of a DECAPS and of an ENCAPS to the record. Nothing changes, no
+       error cycle is counted, and both jobs match the model.
+   * - ``es_error_pulse_ends_load``
+     - ``i_es_error`` high in one cycle of ``o_es_ready`` after 5 words of a
+       KEYGEN and after 3 words of a DECAPS. Each ends with ES_FAILURE, no
+       further word is taken, ``o_es_ready`` stays low to the record, nothing
+       is written, the KEYGEN target is empty and the DECAPS slot keeps its
+       key.
+   * - ``slow_entropy_keeps_compute_length``
+     - DECAPS with the source valid 2 and 1 percent of the time, and KEYGEN
+       at 3 and 1 percent. The cycles from the last entropy word, which must
+       come after the last input beat, to the first output must be the same
+       at both rates.
+   * - ``record_visible_from_second_cycle``
+     - COMP_COUNT and IRQ_STATUS read back to back around the record of a
+       refused descriptor, in ten rounds that each start one cycle later.
+       Data shown up to the cycle after the B handshake holds the old value,
+       and a read accepted two or more cycles after it the new one. The case
+       fails unless both edges are met exactly for both registers.
+   * - ``equal_latency_per_program``
+     - Two IMPORT jobs of different keys, two ENCAPS jobs of different eks,
+       two KEYGEN jobs and two ZEROIZE jobs (of a full and an empty slot),
+       each pair on the same buffers and timing, take the same cycles from
+       doorbell to interrupt.
+   * - ``soft_reset_keeps_configuration``
+     - Rings moved to other bases and sizes, IRQ_ENABLE and KEYBUS_TIMEOUT
+       away from their reset values, then SOFT_RESET in the load phase of a
+       DECAPS. The six registers and KEYBUS_LOCK keep their values, the four
+       counts read zero, no record is written, both home slots stay valid,
+       and the next job writes its record at entry 0 of the moved ring.
+   * - ``keybus_lock_encaps_and_keygen``
+     - Under KEYBUS_LOCK, ENCAPS under the memory policy with key_addr 16
+       mod 32 ends OK with K offered and nothing at key_addr, and KEYGEN
+       under the memory policy stores the key-bus policy. ``i_rst_n`` then
+       clears the lock, and the sweep measures the same as at power-up.
+   * - ``geometry_ignored_behind_sweep_doorbell``
+     - Rings set up during the sweep, then a ZEROIZE posted with its
+       doorbell. The four geometry registers ignore writes while the
+       descriptor waits for the sweep to end, the ZEROIZE then ends OK, and
+       the registers take writes again.
+
+The sweep length is read by polling STATUS, so two sweeps are compared only
+after the same reset and the same polling.
+
+Some statements cannot be checked from the ports, and ``top_spec_b`` leaves
+them to the tests named here:
+
+* the Trivium key and IV bits of the reseed words, which shape only the
+  masks (the ``rng`` unit test),
+* K cleared inside the engine once an offer ends, open clock gates in reset
+  and stopped clocks when idle (``top_stop_edges``, ``top_decaps``),
+* ``i_axi_rlast`` on a beat the engine does not expect to be last, which an
+  assertion flags, so no case drives it,
+* the 16-bit wrap of the ring counts (the ``host`` unit test).
 
 Forced entropy errors
 ---------------------
