@@ -202,7 +202,8 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
    * - ``top_spec_b``
      - Statements of the interface specification that no earlier case
        checked from the ports: register field widths, the in-use rule on
-       every geometry register, unused fields of KEYGEN and ENCAPS, the order
+       every geometry register, split register writes, a misaligned DECAPS
+       input, unused fields of KEYGEN and ENCAPS, the order
        of inputs, entropy, outputs and records on the ports, entropy errors
        outside the load phase and for a single cycle, the compute phase under
        a slow source, the cycle from which a record shows in the registers,
@@ -748,6 +749,17 @@ key-bus policy. Every STATUS read of the test also checks that bits 3 and
        unread on an idle engine, and while a descriptor waits behind a full
        completion ring of one entry. Each takes a write on an idle engine
        with every record consumed, and the DECAPS still gives the model's K.
+   * - ``write_takes_effect_at_acceptance``
+     - Sixteen IRQ_ENABLE writes and four doorbells with address first or
+       data first, up to 30 cycles apart. ``o_irq`` must change, and the
+       descriptor fetch start, no earlier than the cycle in which both
+       halves are in, and ``o_irq`` within two cycles of it. The case fails
+       unless at least five writes had their halves five or more cycles
+       apart.
+   * - ``refuse_decaps_in_addr_misaligned``
+     - DECAPS with in_addr at 8, 1 and 15 mod 16, on the memory slot and the
+       key-bus slot, gives BAD_DESCRIPTOR with no input read, no entropy, no
+       output and the slots unchanged.
    * - ``keygen_encaps_unused_fields``
      - ENCAPS naming an empty slot, under the key-bus policy with key_addr
        at 0xF1 mod 0x100, ends OK with c and the offered K of the model and
@@ -763,8 +775,8 @@ key-bus policy. Every STATUS read of the test also checks that bits 3 and
        output response and the end of the offer, and no job reads input or
        takes entropy before the record response of the job ahead.
    * - ``ek_modulus_reads_whole_input``
-     - IMPORT whose first ek value is 4095 under a matching H(ek), and ENCAPS
-       whose first ek value is 3329. Each ends with EK_MODULUS after reading
+     - IMPORT whose first or last ek value is 4095 under a matching H(ek),
+       and ENCAPS whose first ek value is 3329. Each ends with EK_MODULUS after reading
        every input beat exactly once and taking all its entropy words, with
        no output, and the IMPORT target is left empty.
    * - ``es_error_outside_load_phase_ignored``

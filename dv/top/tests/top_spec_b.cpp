@@ -80,12 +80,23 @@ class SpecBTest {
   uint64_t pulse_cycle = 0;       // that cycle
   bool ready_watch = false;       // count o_es_ready after the pulse
   long ready_after_pulse = 0;
+  uint64_t aw_cycle = 0;          // last AXI4-Lite AW handshake
+  uint64_t w_cycle = 0;           // last AXI4-Lite W handshake
+  uint64_t irq_change = 0;        // last cycle in which o_irq changed
+  bool irq_level = false;
 
   void watch() {
     Vdhk_top* top = bench.top;
     if (!top->i_rst_n) {
       lite_pending.clear();
+      irq_level = false;
       return;
+    }
+    if (top->i_axil_awvalid && top->o_axil_awready) aw_cycle = bench.cycle;
+    if (top->i_axil_wvalid && top->o_axil_wready) w_cycle = bench.cycle;
+    if (bool(top->o_irq) != irq_level) {
+      irq_level = top->o_irq;
+      irq_change = bench.cycle;
     }
     if (top->i_axil_arvalid && top->o_axil_arready) lite_pending.push_back({bench.cycle, top->i_axil_araddr});
     if (top->o_axil_rvalid && top->i_axil_rready && !lite_pending.empty()) {
@@ -328,6 +339,91 @@ class SpecBTest {
     wait_idle();
     sw.comp_log2 = 3;
     sw.configure();
+  }
+
+  // SPLIT REGISTER WRITES
+  // Address and data arrive up to 30 cycles apart. An IRQ_ENABLE write must move o_irq, and a
+  // doorbell must start its fetch, no earlier than the cycle in which both halves are in.
+  void write_takes_effect_at_acceptance() {
+    restore_slots();
+    wait_idle();
+    sw.clear_irq();
+    bench.write_ok(DHK_REG_IRQ_ENABLE, 0);
+    Descriptor refused = refused_descriptor();
+    sw.post(refused);
+    sw.doorbell();
+    bench.wait_for([&] { return sw.comp_count() == uint16_t(sw.comp_head + 1); }, JOB_LIMIT, "refused record");
+    sw.collect();
+    bench.ticks(4);
+    TB_CHECK(!bench.top->o_irq && bench.read(DHK_REG_IRQ_STATUS) == (DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK),
+             "causes pending with o_irq %d", bench.top->o_irq);
+
+    bench.lite->max_gap = 30;
+    long apart = 0;
+    for (int i = 0; i < 16; ++i) {
+      Lite::Order order = (i / 2) % 2 ? Lite::Order::DATA_FIRST : Lite::Order::ADDRESS_FIRST;
+      uint32_t enable = i % 2 ? 0 : DHK_IRQ_ERROR_MASK;
+      uint64_t change_before = irq_change;
+      uint8_t resp = bench.write(DHK_REG_IRQ_ENABLE, enable, 0xF, order);
+      uint64_t accepted = std::max(aw_cycle, w_cycle);
+      bench.ticks(4);
+      apart += (aw_cycle > w_cycle ? aw_cycle - w_cycle : w_cycle - aw_cycle) >= 5;
+      TB_CHECK(resp == AXI_OKAY && irq_change != change_before && irq_change >= accepted && irq_change <= accepted + 2,
+               "IRQ_ENABLE 0x%x with AW in cycle %lu and W in %lu: o_irq changed in cycle %lu", enable,
+               (unsigned long)aw_cycle, (unsigned long)w_cycle, (unsigned long)irq_change);
+    }
+
+    // Doorbells
+    for (int i = 0; i < 4; ++i) {
+      Lite::Order order = i % 2 ? Lite::Order::DATA_FIRST : Lite::Order::ADDRESS_FIRST;
+      refused = refused_descriptor();
+      sw.post(refused);
+      size_t reads = bench.mem->read_log().size();
+      bench.write(DHK_REG_DESC_TAIL, sw.tail, 0xF, order);
+      uint64_t accepted = std::max(aw_cycle, w_cycle);
+      apart += (aw_cycle > w_cycle ? aw_cycle - w_cycle : w_cycle - aw_cycle) >= 5;
+      bench.wait_for([&] { return sw.comp_count() == uint16_t(sw.comp_head + 1); }, JOB_LIMIT, "refused record");
+      const auto& log = bench.mem->read_log();
+      TB_CHECK(log.size() > reads && log[reads].accept_cycle >= accepted,
+               "doorbell with AW in cycle %lu and W in %lu: fetch in cycle %lu", (unsigned long)aw_cycle,
+               (unsigned long)w_cycle, log.size() > reads ? (unsigned long)log[reads].accept_cycle : 0ul);
+      std::vector<Record> records = sw.collect();
+      TB_CHECK(records.size() == 1 && records[0].tag == refused.tag, "record of a split doorbell");
+    }
+    bench.lite->max_gap = 0;
+    std::printf("%ld of 20 writes with address and data 5 or more cycles apart\n", apart);
+    TB_CHECK(apart >= 5, "only %ld writes with address and data 5 or more cycles apart", apart);
+    bench.write_ok(DHK_REG_IRQ_ENABLE, ALL_IRQ);
+    sw.clear_irq();
+  }
+
+  // MISALIGNED DECAPS INPUT
+  void refuse_decaps_in_addr_misaligned() {
+    restore_slots();
+    uint32_t slots_before = slots();
+    Bytes m = random_bytes(jobs.rng(), 32);
+    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(SET, key_memory.pair.ek, m.data());
+    const std::pair<int, uint32_t> refusals[] = {{0, C_A + 8}, {1, C_A + 1}, {0, C_A + 0xF}};
+    for (const auto& [slot, in_addr] : refusals) {
+      Descriptor decaps = decaps_descriptor(slot, encapsulated.c, C_A, K_A);
+      decaps.in_addr = in_addr;
+      size_t reads = bench.mem->read_log().size();
+      size_t writes = bench.mem->write_log().size();
+      size_t words = bench.entropy->taken().size();
+      size_t offers_before = bench.keybus->offers().size();
+      JobResult result = sw.run(decaps, JOB_LIMIT);
+      TB_CHECK(result.completed && result.record.status == DHK_ST_BAD_DESCRIPTOR,
+               "DECAPS of slot %d with in_addr 0x%08x: %s", slot, in_addr, status_name(result.record.status));
+      size_t job_reads = 0;
+      const auto& log = bench.mem->read_log();
+      uint32_t ring_end = sw.desc_base + (DHK_DESC_BYTES << sw.desc_log2);
+      for (size_t i = reads; i < log.size(); ++i) job_reads += log[i].addr < sw.desc_base || log[i].addr >= ring_end;
+      TB_CHECK(job_reads == 0 && bench.entropy->taken().size() == words && job_writes(bench, sw, writes).empty() &&
+                   bench.keybus->offers().size() == offers_before,
+               "DECAPS with in_addr 0x%08x: %zu input reads, entropy taken or an output", in_addr, job_reads);
+    }
+    TB_CHECK(slots() == slots_before, "slots changed by refused DECAPS jobs");
+    jobs.decaps_fresh(SET, 0, key_memory, "slot 0 after the refusals");
   }
 
   // UNUSED FIELDS OF ENCAPS AND KEYGEN
@@ -999,6 +1095,8 @@ TOP_TEST(top_spec_b) {
       {"sweep_and_import", [&] { test.sweep_and_import(); }},
       {"register_widths_and_reserved_bits", [&] { test.register_widths_and_reserved_bits(); }},
       {"ring_geometry_ignored_while_in_use", [&] { test.ring_geometry_in_use(); }},
+      {"write_takes_effect_at_acceptance", [&] { test.write_takes_effect_at_acceptance(); }},
+      {"refuse_decaps_in_addr_misaligned", [&] { test.refuse_decaps_in_addr_misaligned(); }},
       {"keygen_encaps_unused_fields", [&] { test.keygen_encaps_unused_fields(); }},
       {"ports_order_of_queued_jobs", [&] { test.ports_order_of_queued_jobs(); }},
       {"ek_modulus_reads_whole_input", [&] { test.ek_modulus_reads_whole_input(); }},
