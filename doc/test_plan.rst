@@ -742,7 +742,8 @@ key-bus policy. Every STATUS read of the test also checks that bits 3 and
        back bits 15:0 alone, and the doorbell takes nothing. DESC_SIZE and
        COMP_SIZE keep 4 through writes of 0x18, 0x80000003, 0x10, 0x100 and
        0xFFFFFFF8, whose low four bits would give a legal size, and take
-       every value from 0 to 8.
+       every value from 0 to 8. ID, STATUS, DESC_HEAD and COMP_COUNT written
+       with strobe 0x1 answer SLVERR and keep their values.
    * - ``ring_geometry_ignored_while_in_use``
      - DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE each ignore a write
        while a DECAPS runs with nothing posted or unread, while one record is
@@ -816,6 +817,10 @@ key-bus policy. Every STATUS read of the test also checks that bits 3 and
        mod 32 ends OK with K offered and nothing at key_addr, and KEYGEN
        under the memory policy stores the key-bus policy. ``i_rst_n`` then
        clears the lock, and the sweep measures the same as at power-up.
+   * - ``rst_n_leaves_fatal``
+     - FATAL from a fetch error, then ``i_rst_n``. After the sweep STATUS,
+       IRQ_STATUS, ``o_irq`` and the four counts are zero, and a ZEROIZE
+       ends OK.
    * - ``geometry_ignored_behind_sweep_doorbell``
      - Rings set up during the sweep, then a ZEROIZE posted with its
        doorbell. The four geometry registers ignore writes while the

@@ -242,6 +242,15 @@ class SpecBTest {
     }
     bench.write_ok(DHK_REG_KEYBUS_TIMEOUT, DHK_KEYBUS_TIMEOUT_RESET);
 
+    // The strobe rule holds for read-only registers too
+    for (uint32_t reg : {DHK_REG_ID, DHK_REG_STATUS, DHK_REG_DESC_HEAD, DHK_REG_COMP_COUNT}) {
+      uint32_t before = bench.read(reg);
+      uint8_t resp = bench.write(reg, 0xFFFFFFFF, 0x1);
+      uint32_t after = bench.read(reg);
+      TB_CHECK(resp == AXI_SLVERR && after == before, "read-only 0x%03x written with strobe 0x1: resp %d, 0x%08x to 0x%08x",
+               reg, resp, before, after);
+    }
+
     // Counts keep bits 15:0 only
     size_t reads_before = bench.mem->read_log().size();
     bench.write_ok(DHK_REG_DESC_TAIL, 0xABCD0000u | sw.tail);
@@ -1052,6 +1061,39 @@ class SpecBTest {
     sw.configure();
   }
 
+  // I_RST_N OUT OF FATAL
+  void rst_n_leaves_fatal() {
+    wait_idle();
+    Descriptor zeroize = zeroize_descriptor(2);
+    uint16_t number = sw.post(zeroize);
+    uint32_t entry = sw.desc_base + DHK_DESC_BYTES * (number & ((1u << sw.desc_log2) - 1));
+    bench.mem->read_error_rule = [entry](const tb::AxiTxn& txn) -> uint8_t {
+      return txn.addr == entry ? AXI_SLVERR : 0;
+    };
+    sw.doorbell();
+    bench.wait_for([&] { return (status() & DHK_STATUS_FATAL_MASK) != 0; }, JOB_LIMIT, "FATAL after a fetch error");
+    bench.ticks(200);
+    bench.mem->read_error_rule = nullptr;
+    uint32_t st = status();
+    std::printf("STATUS 0x%08x after a fetch error\n", st);
+    TB_CHECK((st & DHK_STATUS_FATAL_MASK) && bench.read(DHK_REG_IRQ_STATUS) == DHK_IRQ_FATAL_MASK,
+             "fetch error: STATUS 0x%08x IRQ_STATUS 0x%x", st, bench.read(DHK_REG_IRQ_STATUS));
+
+    bench.reset(16);
+    sw.wait_sweep();
+    st = status();
+    TB_CHECK(st == 0 && bench.read(DHK_REG_IRQ_STATUS) == 0 && !bench.top->o_irq,
+             "after i_rst_n from FATAL: STATUS 0x%08x IRQ_STATUS 0x%x", st, bench.read(DHK_REG_IRQ_STATUS));
+    for (uint32_t reg : {DHK_REG_DESC_TAIL, DHK_REG_DESC_HEAD, DHK_REG_COMP_HEAD, DHK_REG_COMP_COUNT}) {
+      TB_CHECK(bench.read(reg) == 0, "count 0x%03x reads 0x%x after i_rst_n", reg, bench.read(reg));
+    }
+    sw.forget_counts();
+    sw.configure();
+    JobResult result = sw.run(zeroize_descriptor(2), JOB_LIMIT);
+    TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "ZEROIZE after i_rst_n from FATAL: %s",
+             status_name(result.record.status));
+  }
+
   // GEOMETRY BEHIND A DOORBELL OF THE SWEEP
   // The descriptor posted in the sweep alone puts the rings in use.
   void geometry_behind_sweep_doorbell() {
@@ -1107,6 +1149,7 @@ TOP_TEST(top_spec_b) {
       {"equal_latency_per_program", [&] { test.equal_latency_per_program(); }},
       {"soft_reset_keeps_configuration", [&] { test.soft_reset_keeps_configuration(); }},
       {"keybus_lock_encaps_and_keygen", [&] { test.keybus_lock_encaps_and_keygen(); }},
+      {"rst_n_leaves_fatal", [&] { test.rst_n_leaves_fatal(); }},
       {"geometry_ignored_behind_sweep_doorbell", [&] { test.geometry_behind_sweep_doorbell(); }},
   };
   std::vector<std::string> names;
