@@ -483,9 +483,6 @@ class SpecBTest {
   }
 
   // PORT ORDER OF QUEUED JOBS
-  // Five jobs behind one doorbell. Each must read its whole input before any output, write c
-  // before K, and write its record only after its outputs and offer are done, and the next job
-  // touches no input or entropy before that record is answered.
   struct Planned {
     Descriptor desc;
     uint16_t number = 0;
@@ -742,8 +739,7 @@ class SpecBTest {
   }
 
   // ONE-CYCLE ENTROPY ERROR
-  // i_es_error is high for exactly one cycle of o_es_ready. The job must take no further word
-  // and keep o_es_ready low to the end.
+  // i_es_error is lowered after the first cycle in which it counts, so any later word would be taken.
   void es_error_pulse(const Descriptor& desc, long words_first, const char* what) {
     size_t words = bench.entropy->taken().size();
     long error_cycles = bench.entropy->error_cycles();
@@ -888,8 +884,7 @@ class SpecBTest {
   }
 
   // LATENCY PER PROGRAM
-  // Two jobs of one program on the same buffers and timing must take the same cycles from
-  // doorbell to interrupt, whatever their keys and seeds.
+  // Both jobs of a pair use the same buffers, so that the bursts and the memory timing match.
   void equal_latency_per_program() {
     restore_slots();
     wait_idle();
