@@ -206,7 +206,8 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        input, unused fields of KEYGEN and ENCAPS, the order
        of inputs, entropy, outputs and records on the ports, entropy errors
        outside the load phase and for a single cycle, the compute phase under
-       a slow source, the cycle from which a record shows in the registers,
+       a slow source, the cycles in which DESC_HEAD and a record show in the
+       registers,
        equal latency per program and the configuration through a soft reset
        (see `Further specification cases`_).
 
@@ -801,6 +802,10 @@ key-bus policy. Every STATUS read of the test also checks that bits 3 and
        Data shown up to the cycle after the B handshake holds the old value,
        and a read accepted two or more cycles after it the new one. The case
        fails unless both edges are met exactly for both registers.
+   * - ``desc_head_follows_fetch_data``
+     - DESC_HEAD read back to back through three fetches from a memory of
+       400 cycles' latency. No read shown up to the last beat of the fetch
+       sees it advanced, and it has advanced by one at the record.
    * - ``equal_latency_per_program``
      - Two IMPORT jobs of different keys, two ENCAPS jobs of different eks,
        two KEYGEN jobs and two ZEROIZE jobs (of a full and an empty slot),

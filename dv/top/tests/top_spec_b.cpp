@@ -928,6 +928,48 @@ class SpecBTest {
     }
   }
 
+  // DESC_HEAD AND THE FETCH DATA
+  // DESC_HEAD is read back to back through a slow fetch. No read shown up to the last beat of
+  // the fetch may see it advanced, and it must have advanced by the record.
+  void desc_head_follows_fetch_data() {
+    restore_slots();
+    wait_idle();
+    bench.mem->config().latency = 400;
+    for (int round = 0; round < 3; ++round) {
+      uint16_t head = uint16_t(bench.read(DHK_REG_DESC_HEAD));
+      Descriptor refused = refused_descriptor();
+      uint16_t number = sw.post(refused);
+      uint32_t entry = sw.desc_base + DHK_DESC_BYTES * (number & ((1u << sw.desc_log2) - 1));
+      size_t from = ports.size();
+      size_t reads_from = lite_reads.size();
+      sw.doorbell();
+      uint64_t fetched = 0;
+      uint64_t start = bench.cycle;
+      while (!fetched || bench.cycle < fetched + 20) {
+        bench.read(DHK_REG_DESC_HEAD);
+        if (!fetched) fetched = ports.first(from, PortEvent::R_LAST, entry, entry + DHK_DESC_BYTES);
+        if (bench.cycle > start + JOB_LIMIT) break;
+      }
+      TB_CHECK(fetched != 0, "round %d: the fetch data was not seen", round);
+      long early = 0, before_data = 0;
+      for (size_t i = reads_from; i < lite_reads.size(); ++i) {
+        if (lite_reads[i].r_cycle > fetched || lite_reads[i].addr != DHK_REG_DESC_HEAD) continue;
+        ++before_data;
+        early += uint16_t(lite_reads[i].data) != head;
+      }
+      TB_CHECK(early == 0 && before_data > 50, "round %d: %ld of %ld reads before the fetch data saw DESC_HEAD advanced",
+               round, early, before_data);
+      if (sw.wait_irq(JOB_LIMIT, "record of the slow fetch")) {
+        TB_CHECK(uint16_t(bench.read(DHK_REG_DESC_HEAD)) == uint16_t(head + 1), "round %d: DESC_HEAD 0x%x at the record",
+                 round, bench.read(DHK_REG_DESC_HEAD));
+        std::vector<Record> records = sw.collect();
+        TB_CHECK(records.size() == 1 && records[0].tag == refused.tag, "round %d: record", round);
+      }
+      sw.clear_irq();
+    }
+    bench.mem->config().latency = 100;
+  }
+
   // SOFT RESET KEEPS THE CONFIGURATION
   void soft_reset_keeps_configuration() {
     restore_slots();
@@ -1141,6 +1183,7 @@ TOP_TEST(top_spec_b) {
       {"es_error_pulse_ends_load", [&] { test.es_error_pulse_ends_load(); }},
       {"slow_entropy_keeps_compute_length", [&] { test.slow_entropy_keeps_compute_length(); }},
       {"record_visible_from_second_cycle", [&] { test.record_visible_from_second_cycle(); }},
+      {"desc_head_follows_fetch_data", [&] { test.desc_head_follows_fetch_data(); }},
       {"equal_latency_per_program", [&] { test.equal_latency_per_program(); }},
       {"soft_reset_keeps_configuration", [&] { test.soft_reset_keeps_configuration(); }},
       {"keybus_lock_encaps_and_keygen", [&] { test.keybus_lock_encaps_and_keygen(); }},
