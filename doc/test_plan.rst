@@ -203,12 +203,12 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
      - Statements of the interface specification that no earlier case
        checked from the ports: register field widths, the in-use rule on
        every geometry register, split register writes, a misaligned DECAPS
-       input, unused fields of KEYGEN and ENCAPS, the order
-       of inputs, entropy, outputs and records on the ports, entropy errors
-       outside the load phase and for a single cycle, the compute phase under
-       a slow source, the cycles in which DESC_HEAD and a record show in the
-       registers,
-       equal latency per program and the configuration through a soft reset
+       input, unused fields of KEYGEN and ENCAPS, the order of inputs,
+       entropy, outputs and records on the ports, entropy errors outside the
+       load phase and for a single cycle, the compute phase under a slow
+       source, the cycles in which DESC_HEAD and a record show in the
+       registers, equal latency per program, the configuration through a
+       soft reset and ``i_rst_n`` out of FATAL
        (see `Further specification cases`_).
 
 Every top-level build binds ``dv/sva/dhk_draw_rule.sv``, which checks the
