@@ -5,7 +5,322 @@
 
 namespace {
 long tb_checks = 0;
+
+using rngtb::Alloc;
+using rngtb::Bench;
+
+long assertions(Bench& b) { return long(b.context.errorCount()); }
+
+void restart(Bench& b) {
+  b.reset();
+  b.model = rngtb::Model();
+  b.reseed(tb_checks);
 }
+
+void check_counters(Bench& b, const char* where) {
+  TB_CHECK(b.loaded() == b.model.loaded, "%s: %lu bits loaded, expected %lu", where, b.loaded(),
+           b.model.loaded);
+  TB_CHECK(b.generated() == b.model.generated, "%s: %lu bits generated, expected %lu", where,
+           b.generated(), b.model.generated);
+}
+
+// Every output of the unit that a consumer reads, as one string of words.
+std::vector<uint32_t> outputs(Bench& b) {
+  std::vector<uint32_t> all;
+  auto add = [&all](const uint32_t* words, int count) { all.insert(all.end(), words, words + count); };
+  add(b.top.o_rand_mkeccak.data(), (rngtb::kWidth[0] + 31) / 32);
+  add(b.top.o_rand_pams.data(), (rngtb::kWidth[1] + 31) / 32);
+  add(b.top.o_rand_decode.data(), (rngtb::kWidth[2] + 31) / 32);
+  add(b.top.o_res_cbd.data(), (12 * rngtb::kCbdResidues + 31) / 32);
+  all.push_back(b.top.o_rand_cbd);
+  all.push_back(static_cast<uint32_t>(b.top.o_rand_keyslot));
+  all.push_back(static_cast<uint32_t>(b.top.o_rand_keyslot >> 32));
+  all.push_back(static_cast<uint32_t>(b.top.o_res));
+  all.push_back(static_cast<uint32_t>(b.top.o_res >> 32));
+  return all;
+}
+
+// FLAG TABLE
+// Every legal set of the seven draw flags, with the CBD chunks once from a draw and once
+// from the cycle after it, against the model. A wrong table entry moves the keystream by the
+// wrong number of blocks, which the counters and every later draw show.
+void flag_table(Bench& b) {
+  tb::begin_case("rng", "flag_table");
+  long fired = assertions(b);
+  restart(b);
+  int combinations = 0;
+  for (int consumers = 0; consumers < 32; ++consumers) {
+    for (int residues : {0, 1 + consumers % 3}) {
+      for (int cbd = 0; cbd < 3; ++cbd) {  // none, CBD draw, cycle after a CBD draw
+        Alloc a;
+        for (int c = 0; c < 5; ++c) a.use[c] = (consumers >> c) & 1;
+        a.residues = residues;
+        a.cbd_residues = cbd == 1;
+        if (cbd != 0 && (a.use[1] || a.use[2] || residues != 0)) continue;
+        if (a.total(cbd == 2) > rngtb::kCap) continue;
+
+        while (b.model.cbd_tail) b.draw(Alloc{}, tb_checks);
+        if (cbd == 2) {
+          Alloc lead;
+          lead.cbd_residues = true;
+          b.draw(lead, tb_checks);
+        }
+        b.draw(a, tb_checks);
+        check_counters(b, "flag table");
+        ++combinations;
+      }
+    }
+  }
+  for (int i = 0; i < 200; ++i) b.draw(b.random_alloc(), tb_checks);
+  check_counters(b, "after the flag table");
+  TB_CHECK(assertions(b) == fired, "assertion fired in the flag table");
+  std::printf("flag table: %d legal allocations\n", combinations);
+}
+
+// RESEED IN A DRAW CYCLE
+// A draw in the cycle that accepts RNG_RESEED still takes the old keystream, and the new
+// seed then starts from the full fill.
+void reseed_with_draw(Bench& b) {
+  tb::begin_case("rng", "reseed_with_draw");
+  long fired = assertions(b);
+  restart(b);
+  for (int trial = 0; trial < 6; ++trial) {
+    for (int i = 0; i < 50; ++i) b.draw(b.random_alloc(), tb_checks);
+    while (b.model.cbd_tail) b.draw(Alloc{}, tb_checks);
+    Alloc a;
+    a.use[0] = true;
+    if (trial < 3) {
+      a.use[1] = true;
+      a.residues = 1 + trial;
+    } else {
+      a.use[3] = true;
+      a.cbd_residues = true;
+    }
+
+    std::array<uint32_t, 10> words;
+    for (auto& w : words) w = static_cast<uint32_t>(b.rng());
+    b.top.i_alloc = a.pack();
+    b.command(1);
+    b.top.i_alloc = 0;
+    b.model.draw(a);
+    for (int c = 0; c < 5; ++c) TB_CHECK(b.reg_matches(c), "consumer %d loaded in the reseed cycle", c);
+    b.feed(std::vector<uint32_t>(words.begin(), words.end()), tb_checks);
+    b.model.seed(words);
+    while (b.top.o_busy) b.step();
+    for (int i = 0; i < rngtb::kFillCycles; ++i) b.model.fill_cycle();
+    TB_CHECK(!b.top.o_rng_underflow, "underflow after a reseed with a draw in its first cycle");
+    TB_CHECK(b.model.buffer.size() == rngtb::kDepth && b.model.cbd_buffer.size() == rngtb::kCbdDepth,
+             "model buffers not full after the fill");
+    for (int i = 0; i < 300; ++i) b.draw(b.random_alloc(), tb_checks);
+  }
+  TB_CHECK(assertions(b) == fired, "assertion fired around a reseed with a draw");
+}
+
+// ENTROPY STALLS
+// Long gaps before the words of a reseed, the last one included, and words offered through
+// the warm-up and the fill, where none may be taken.
+void reseed_stall(Bench& b) {
+  tb::begin_case("rng", "reseed_stall");
+  long fired = assertions(b);
+  restart(b);
+  for (int trial = 0; trial < 3; ++trial) {
+    std::array<uint32_t, 10> words;
+    for (auto& w : words) w = static_cast<uint32_t>(b.rng());
+    b.command(1);
+    int taken = 0;
+    bool early = false;
+    for (int w = 0; w < 10; ++w) {
+      int gap = (w == 9 || w == trial) ? 200 : static_cast<int>(b.rng() % 20);
+      b.top.i_es_valid = 0;
+      for (int i = 0; i < gap; ++i) {
+        b.top.i_es_data = static_cast<uint32_t>(b.rng());
+        b.step();
+        early = early || b.top.o_done || !b.top.o_busy;
+      }
+      b.top.i_es_valid = 1;
+      b.top.i_es_data = words[w];
+      b.top.eval();
+      TB_CHECK(b.top.o_es_ready, "word %d not taken after a stall", w);
+      b.step();
+      ++taken;
+      if (w < 9) early = early || b.top.o_done || !b.top.o_busy;
+    }
+    int offered_late = 0;
+    for (int guard = 0; guard < 200 && !b.top.o_done; ++guard) {
+      b.top.i_es_valid = 1;
+      b.top.i_es_data = static_cast<uint32_t>(b.rng());
+      b.top.eval();
+      offered_late += b.top.o_es_ready;
+      b.step();
+    }
+    b.top.i_es_valid = 0;
+    TB_CHECK(!early, "reseed ended before its tenth word");
+    TB_CHECK(taken == 10 && offered_late == 0, "words taken in the warm-up or the fill: %d", offered_late);
+    TB_CHECK(b.top.o_done, "stalled reseed did not finish");
+    b.model.seed(words);
+    for (int i = 0; i < rngtb::kFillCycles; ++i) b.model.fill_cycle();
+    for (int i = 0; i < 500; ++i) b.draw(b.random_alloc(), tb_checks);
+    check_counters(b, "stalled reseed");
+  }
+  TB_CHECK(assertions(b) == fired, "assertion fired around a stalled reseed");
+}
+
+// RESET IN THE WARM-UP AND THE FILL
+// The CBD chunk stage holds chunks during the fill. A reset there must leave nothing that
+// the next reseed writes into its buffers.
+void reset_in_fill(Bench& b) {
+  tb::begin_case("rng", "reset_in_fill");
+  long fired = assertions(b);
+  restart(b);
+  for (int stop : {1, 3, 10, 17, 18, 19, 43}) {
+    std::vector<uint32_t> words(10);
+    for (auto& w : words) w = static_cast<uint32_t>(b.rng());
+    b.command(1);
+    for (uint32_t w : words) {
+      b.top.i_es_valid = 1;
+      b.top.i_es_data = w;
+      b.step();
+    }
+    b.top.i_es_valid = 0;
+    for (int i = 0; i < stop; ++i) b.step();
+    TB_CHECK(b.top.o_busy, "reseed over before the reset at %d", stop);
+    b.top.i_rst_n = 0;
+    b.step();
+    b.step();
+    b.top.i_rst_n = 1;
+    TB_CHECK(!b.top.o_busy && !b.top.o_done && !b.top.o_rng_underflow, "state after a reset at %d", stop);
+    bool zero = b.top.o_res == 0 && b.top.o_rand_keyslot == 0 && b.top.o_rand_cbd == 0;
+    for (uint32_t w : outputs(b)) zero = zero && w == 0;
+    TB_CHECK(zero, "outputs not zero after a reset at %d", stop);
+    b.model = rngtb::Model();
+    b.reseed(tb_checks);
+    for (int i = 0; i < 400; ++i) b.draw(b.random_alloc(), tb_checks);
+    check_counters(b, "reset in the fill");
+  }
+  TB_CHECK(assertions(b) == fired, "assertion fired around a reset in the fill");
+}
+
+// OUTPUTS HELD WHILE BUSY
+// No consumer draws during RNG_RESEED or RNG_SECRET, so nothing a consumer reads may move
+// from the command to its done.
+void held_while_busy(Bench& b) {
+  tb::begin_case("rng", "held_while_busy");
+  long fired = assertions(b);
+  restart(b);
+  for (int op : {1, 2, 1}) {
+    for (int i = 0; i < 100; ++i) b.draw(b.random_alloc(), tb_checks);
+    Alloc last;
+    last.use[0] = last.use[1] = true;
+    b.draw(last, tb_checks);
+    last = Alloc{};
+    last.use[2] = last.use[3] = last.use[4] = true;
+    last.residues = 3;
+    b.draw(last, tb_checks);
+    Alloc cbd;
+    cbd.cbd_residues = true;
+    b.draw(cbd, tb_checks);
+    b.draw(Alloc{}, tb_checks);
+    std::vector<uint32_t> before = outputs(b);
+    int moved = 0;
+    std::vector<uint32_t> words(op == 1 ? 10 : 26);
+    for (auto& w : words) w = static_cast<uint32_t>(b.rng());
+    b.command(op);
+    size_t next = 0;
+    for (int guard = 0; guard < 2000 && !b.top.o_done; ++guard) {
+      bool offer = next < words.size() && b.rng() % 2 == 0;
+      b.top.i_es_valid = offer;
+      b.top.i_es_data = offer ? words[next] : static_cast<uint32_t>(b.rng());
+      b.top.eval();
+      bool take = offer && b.top.o_es_ready;
+      b.step();
+      next += take;
+      moved += outputs(b) != before;
+    }
+    b.top.i_es_valid = 0;
+    TB_CHECK(b.top.o_done, "command %d did not finish", op);
+    TB_CHECK(moved == 0, "consumer outputs moved in %d cycles of command %d", moved, op);
+    if (op == 1) {
+      std::array<uint32_t, 10> seed;
+      std::copy(words.begin(), words.end(), seed.begin());
+      b.model.seed(seed);
+      while (b.top.o_busy) b.step();
+      for (int i = 0; i < rngtb::kFillCycles; ++i) b.model.fill_cycle();
+    }
+    b.model.res_valid = {false, false, false};
+  }
+  for (int i = 0; i < 200; ++i) b.draw(b.random_alloc(), tb_checks);
+  TB_CHECK(assertions(b) == fired, "assertion fired around a held command");
+}
+
+// CLEAR IN A DRAW CYCLE
+// A consumer that draws in the cycle of RNG_CLEAR uses its register in the next cycle. The
+// draw advances the keystream and pops the buffers, so the unit must either refuse the pair
+// with an assertion or load the fresh bits.
+void clear_with_draw(Bench& b) {
+  tb::begin_case("rng", "clear_with_draw");
+  const char* names[7] = {"mkeccak", "pams", "decode", "cbd", "keyslot", "residues", "CBD residues"};
+  for (int consumer = 0; consumer < 7; ++consumer) {
+    restart(b);
+    for (int i = 0; i < 20; ++i) b.draw(b.random_alloc(), tb_checks);
+    while (b.model.cbd_tail) b.draw(Alloc{}, tb_checks);
+    Alloc a;
+    if (consumer < 5) a.use[consumer] = true;
+    a.residues = consumer == 5 ? 3 : 0;
+    a.cbd_residues = consumer == 6;
+    long fired = assertions(b);
+    b.top.i_alloc = a.pack();
+    b.command(3);
+    b.top.i_alloc = 0;
+    b.model.draw(a);
+    bool refused = assertions(b) != fired;
+    bool fresh;
+    if (consumer < 5) {
+      fresh = b.reg_matches(consumer);
+    } else if (consumer == 5) {
+      fresh = (b.top.o_res_valid & 7) == 7;
+      for (int l = 0; l < 3; ++l) fresh = fresh && ((b.top.o_res >> (12 * l)) & 0xFFF) == b.model.res[l];
+    } else {
+      fresh = true;
+      for (int l = 0; l < rngtb::kCbdResidues; ++l) {
+        fresh = fresh && Bench::field(b.top.o_res_cbd.data(), 12 * l, 12) == b.model.cbd_res[l];
+      }
+    }
+    TB_CHECK(refused || fresh, "%s drawn in the RNG_CLEAR cycle: the consumer sees zeros and no assertion fired",
+             names[consumer]);
+  }
+  restart(b);
+}
+
+// CBD DRAW UNDER A COMMAND
+// A CBD draw takes its second set of chunks in the next cycle. When the same cycle accepts
+// RNG_SECRET, that cycle is busy, so the unit must either refuse the pair or still take
+// the chunks that the buffer sizing counts on.
+void cbd_tail_under_command(Bench& b) {
+  tb::begin_case("rng", "cbd_tail_under_command");
+  restart(b);
+  for (int i = 0; i < 20; ++i) b.draw(b.random_alloc(), tb_checks);
+  while (b.model.cbd_tail) b.draw(Alloc{}, tb_checks);
+  long fired = assertions(b);
+  Alloc a;
+  a.cbd_residues = true;
+  std::vector<uint32_t> words(26);
+  for (auto& w : words) w = static_cast<uint32_t>(b.rng());
+  b.top.i_alloc = a.pack();
+  b.command(2);
+  b.top.i_alloc = 0;
+  b.model.draw(a);
+  b.feed(words, tb_checks);
+  b.step();
+  // The model takes the second chunks at its next cycle, from the keystream that did not
+  // move during the command.
+  b.draw(Alloc{}, tb_checks);
+  bool refused = assertions(b) != fired;
+  TB_CHECK(refused || (b.loaded() == b.model.loaded && b.generated() == b.model.generated),
+           "CBD draw in the RNG_SECRET cycle: %lu bits loaded against %lu, and no assertion fired",
+           b.loaded(), b.model.loaded);
+  restart(b);
+}
+}  // namespace
 
 int main(int argc, char** argv) {
   using namespace rngtb;
@@ -249,6 +564,20 @@ int main(int argc, char** argv) {
     b.context.gotFinish(false);
     b.reset();
   }
+
+  // DIRECTED CASES
+  // Each case starts from a reset and a reseed. An RTL assertion counts against the case
+  // unless the case names it as an allowed outcome.
+  b.context.errorLimit(1 << 30);
+  tb::plan_cases("rng", {"flag_table", "reseed_with_draw", "reseed_stall", "reset_in_fill",
+                         "held_while_busy", "clear_with_draw", "cbd_tail_under_command"});
+  flag_table(b);
+  reseed_with_draw(b);
+  reseed_stall(b);
+  reset_in_fill(b);
+  held_while_busy(b);
+  clear_with_draw(b);
+  cbd_tail_under_command(b);
 
   b.top.final();
   return tb::finish("rng", tb_checks);
