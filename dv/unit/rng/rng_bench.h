@@ -60,6 +60,7 @@ struct Model {
   uint64_t generated = 0;
   size_t min_fill = kDepth;
   bool reject_all = false;
+  int cbd_keep = 0;  // leading CBD chunks forced to 1 instead of 0xFFF while reject_all is set
 
   // CBD path: chunks are ranked and written one cycle after they are drawn.
   std::deque<uint16_t> cbd_buffer;
@@ -127,7 +128,8 @@ struct Model {
     for (int c = 0; c < kCbdChunks; ++c) {
       uint16_t v = 0;
       for (int i = 0; i < 12; ++i) v |= z[offset + 12 * c + i] << i;
-      cbd_pending.push_back(reject_all ? 0xFFF : v);
+      if (reject_all) v = c < cbd_keep ? 1 : 0xFFF;
+      cbd_pending.push_back(v);
     }
   }
 
