@@ -465,7 +465,9 @@ microcode step (``rand_alloc_t``), and a register is reloaded in the cycle
 after its allocation. In one cycle a keystream bit goes to at most one
 consumer register, and each consumer register bit drives exactly one gadget
 input. The enabled draws never exceed 768 bits in a cycle, which
-``dhk_rng`` asserts and the microcode build checks for every step.
+``dhk_rng`` asserts (``a_cap``) in simulation. The microcode generator has
+no such check, and ``a_rand_cap`` in ``dhk_seq_draw`` leaves out the CBD
+chunks of the cycle after a CBD draw.
 
 .. list-table::
    :header-rows: 1

@@ -7,8 +7,9 @@ or by an assertion. Failing cases stay in the suite and are listed one per line
 as ``test:case`` in ``dv/known_issues.txt``, which keeps them from failing CI.
 
 Release 1.0 is not yet met. A release passes make pnr for every block, and
-only ``dhk_host``, ``dhk_seq``, ``dhk_pams`` and ``dhk_decode`` have passed it. No listed case shows data corruption, a hang or
-a masking fault.
+only ``dhk_host``, ``dhk_seq``, ``dhk_pams`` and ``dhk_decode`` have passed it. No listed case shows data corruption or a hang.
+The two ``dhk_rng`` cases show zero randomness or lost chunks only for a
+command issued beside a draw, which the programs are not known to do.
 
 Failing cases and proofs
 ------------------------
@@ -21,6 +22,18 @@ Failing cases and proofs
   of ``dhk_rng`` are kept apart by schedule, which a structural check cannot
   show. ``netlist_check:dhk_poly`` fails check A for the same
   reason (no random input). Its checks B, C and D pass.
+* ``rng:clear_with_draw``: ``dhk_rng`` accepts RNG_CLEAR in a cycle that
+  allocates bits. The clear wins over the load, so the consumer registers, the
+  residue lanes and ``o_res_cbd`` read zero in the next cycle while the
+  keystream still advances and both buffers pop. No assertion in ``dhk_rng``
+  refuses the pair, and ``a_no_keyslot_draw_after_clear`` in ``dhk_seq``
+  covers only the keyslot and residue draws. A consumer drawing in that cycle
+  would run on zero randomness.
+* ``rng:cbd_tail_under_command``: a CBD draw in the cycle that accepts
+  RNG_SECRET loses its second set of 12 chunks, because the chunk cycle after a
+  CBD draw is gated with idle. The buffer sizing counts 24 chunks a draw. No
+  assertion refuses the pair. The programs issue RNG_SECRET only before their
+  first CBD draw.
 
 Targets and measurements
 ------------------------
@@ -71,6 +84,16 @@ Targets and measurements
 
 Design weaknesses
 -----------------
+
+* ``dhk_rng`` has no seeded state. After a reset its Trivium state is zero,
+  which gives an all-zero keystream, and after an entropy error in RNG_RESEED
+  the instances keep the state of the last job. A draw in either case loads
+  the consumer registers without any flag, and only the sequencer, which
+  starts every job with RNG_RESEED and stops on ``o_es_failure``, keeps it
+  from happening.
+* A residue draw that runs dry in the cycle that accepts RNG_RESEED sets
+  ``o_rng_underflow`` after the command has cleared it, so the flag survives
+  into the new job.
 
 * The fresh-draw rule cannot tell a draw whose bits are all zero from a
   gadget whose fresh bits are gated off, so it does not check such a draw (one

@@ -266,11 +266,19 @@ rng               Every consumer register, residue lane and o_res_cbd against dh
                   in the middle of a reseed takes no word, and a reseed issued in the
                   first cycle after it gives the right keystream; the assertions fire on
                   a CBD draw beside dhk_pams, on CBD draws in consecutive cycles and on a
-                  1,099-bit allocation.
+                  1,099-bit allocation. Named cases follow: flag_table (all 52 legal
+                  sets of the seven draw flags, 58 allocations with the CBD chunks from
+                  a draw and from the cycle after it), reseed_with_draw, reseed_stall
+                  (200-cycle gaps, words offered in the warm-up and fill),
+                  reset_in_fill, held_while_busy, clear_with_draw and
+                  cbd_tail_under_command.
 rng_reject        With all chunks forced to 0xFFF, a full buffer gives RNG_UNDERFLOW on the 28th
                   draw of three, the lanes stay below q and the next reseed clears the flag.
                   The full CBD buffer gives RNG_UNDERFLOW on the seventh draw of 18, with
                   zeros on o_res_cbd and the buffer empty, and the next reseed clears it.
+                  residue_dry_boundary draws exactly the two entries left without
+                  running dry, then one from none. cbd_dry_boundary leaves 17 or 18
+                  entries at the seventh CBD draw, which runs dry only with 17.
 rng_cbd           dhk_rng and dhk_cbd wired together, with dhk_cbd taking i_rand and
                   i_res from o_rand_cbd and o_res_cbd and PRF lanes from the model. Three
                   polynomials (eta 2, 3, 2) and one message match dhk::sample_cbd and
