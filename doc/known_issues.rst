@@ -8,8 +8,8 @@ as ``test:case`` in ``dv/known_issues.txt``, which keeps them from failing CI.
 
 Release 1.0 is not yet met. A release passes make pnr for every block, and
 only ``dhk_host``, ``dhk_seq``, ``dhk_pams`` and ``dhk_decode`` have passed it. No listed case shows data corruption or a hang.
-The two ``dhk_rng`` cases show zero randomness or lost chunks only for a
-command issued beside a draw, which the programs are not known to do.
+The three ``dhk_rng`` cases show zero randomness, lost chunks or a stale
+flag only for a command issued beside a draw, which the programs are not known to do.
 
 Failing cases and proofs
 ------------------------
@@ -34,6 +34,10 @@ Failing cases and proofs
   CBD draw is gated with idle. The buffer sizing counts 24 chunks a draw. No
   assertion refuses the pair. The programs issue RNG_SECRET only before their
   first CBD draw.
+* ``rng:underflow_in_reseed_cycle``: a residue draw that runs dry in the
+  cycle that accepts RNG_RESEED sets ``o_rng_underflow`` in the same edge at
+  which the command clears it, and the set wins. The flag is still high at the
+  done of the reseed and would end the new job with RNG_UNDERFLOW.
 
 Targets and measurements
 ------------------------
@@ -91,9 +95,6 @@ Design weaknesses
   the consumer registers without any flag, and only the sequencer, which
   starts every job with RNG_RESEED and stops on ``o_es_failure``, keeps it
   from happening.
-* A residue draw that runs dry in the cycle that accepts RNG_RESEED sets
-  ``o_rng_underflow`` after the command has cleared it, so the flag survives
-  into the new job.
 
 * The fresh-draw rule cannot tell a draw whose bits are all zero from a
   gadget whose fresh bits are gated off, so it does not check such a draw (one

@@ -270,8 +270,8 @@ rng               Every consumer register, residue lane and o_res_cbd against dh
                   sets of the seven draw flags, 58 allocations with the CBD chunks from
                   a draw and from the cycle after it), reseed_with_draw, reseed_stall
                   (200-cycle gaps, words offered in the warm-up and fill),
-                  reset_in_fill, held_while_busy, clear_with_draw and
-                  cbd_tail_under_command.
+                  reset_in_fill, held_while_busy, clear_with_draw,
+                  cbd_tail_under_command and underflow_in_reseed_cycle.
 rng_reject        With all chunks forced to 0xFFF, a full buffer gives RNG_UNDERFLOW on the 28th
                   draw of three, the lanes stay below q and the next reseed clears the flag.
                   The full CBD buffer gives RNG_UNDERFLOW on the seventh draw of 18, with

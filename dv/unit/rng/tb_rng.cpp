@@ -320,6 +320,27 @@ void cbd_tail_under_command(Bench& b) {
            b.loaded(), b.model.loaded);
   restart(b);
 }
+
+// UNDERFLOW IN THE RESEED CYCLE
+// RNG_RESEED clears o_rng_underflow. The residue buffer is empty after a reset, so a
+// residue draw in the cycle that accepts the reseed runs dry in that cycle.
+void underflow_in_reseed_cycle(Bench& b) {
+  tb::begin_case("rng", "underflow_in_reseed_cycle");
+  long fired = assertions(b);
+  b.reset();
+  b.model = rngtb::Model();
+  Alloc a;
+  a.residues = 1;
+  std::array<uint32_t, 10> words;
+  for (auto& w : words) w = static_cast<uint32_t>(b.rng());
+  b.top.i_alloc = a.pack();
+  b.command(1);
+  b.top.i_alloc = 0;
+  b.feed(std::vector<uint32_t>(words.begin(), words.end()), tb_checks);
+  TB_CHECK(!b.top.o_rng_underflow, "o_rng_underflow set at the done of RNG_RESEED");
+  TB_CHECK(assertions(b) == fired, "assertion fired around the reseed");
+  restart(b);
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -570,7 +591,8 @@ int main(int argc, char** argv) {
   // unless the case names it as an allowed outcome.
   b.context.errorLimit(1 << 30);
   tb::plan_cases("rng", {"flag_table", "reseed_with_draw", "reseed_stall", "reset_in_fill",
-                         "held_while_busy", "clear_with_draw", "cbd_tail_under_command"});
+                         "held_while_busy", "clear_with_draw", "cbd_tail_under_command",
+                         "underflow_in_reseed_cycle"});
   flag_table(b);
   reseed_with_draw(b);
   reseed_stall(b);
@@ -578,6 +600,7 @@ int main(int argc, char** argv) {
   held_while_busy(b);
   clear_with_draw(b);
   cbd_tail_under_command(b);
+  underflow_in_reseed_cycle(b);
 
   b.top.final();
   return tb::finish("rng", tb_checks);
