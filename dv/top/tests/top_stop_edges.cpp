@@ -1,6 +1,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -28,6 +29,10 @@ constexpr int DRY_SLOT = 2;             // slot of the DECAPS whose READ_S meets
 constexpr uint64_t KS_READ_S = 12;      // ks_op_e of dhk_keyslot_pkg
 constexpr uint64_t SECRET_PASS = 1;     // mode_e of dhk_keyslot_secret
 constexpr long DRY_IMPORT_BEATS = 200;  // s beats of the IMPORT before the force
+constexpr uint64_t KS_FILL_Z = 8;
+constexpr uint64_t KS_KEY_OUT = 17;
+constexpr int KEYGEN_SLOT = 3;
+constexpr uint64_t ABORT_LIMIT = 30000;  // cycles from the abort to its record
 
 bool any_set(const SignalRef& ref) {
   for (size_t i = 0; i < ref.bytes; ++i) {
@@ -83,6 +88,9 @@ class ReviewTest {
     dma_cmd_valid = signals.find(seq, "o_dma_cmd_valid");
     dma_dest = signals.find(seq, "o_dma_dest");
     mode = signals.find(seq, "mode_r");
+    ks_pending = signals.find(seq, "ks_pending_r");
+    key_store = signals.find(seq, "key_store");
+    rand_keyslot = signals.find(force.scope, "o_rand_keyslot");
     ctrl = signals.find(seq, "i_ctrl_valid");
     std::string z = signals.outermost_scope({"i_read_start", "i_write_start", "i_pub_valid", "i_sh_valid", "o_z"});
     z_take = signals.find(z, "write_take");
@@ -114,7 +122,7 @@ class ReviewTest {
   Signals signals;
   ResidueForce force;
   KeyslotImage stores;
-  SignalRef dma_cmd_valid, dma_dest, mode, ctrl, z_take;
+  SignalRef dma_cmd_valid, dma_dest, mode, ctrl, z_take, ks_pending, rand_keyslot, key_store;
   SignalRef ks_cmd_valid, ks_cmd, ks_s_valid, ks_s, secret_beat, secret_we, secret_data, secret_mode;
   std::string key_scope;
   SignalRef key_unmask_en, key_unmask_out, key_mem_valid, held_key;
@@ -125,6 +133,11 @@ class ReviewTest {
   uint64_t stop_cycle = 0;  // the sequencer leaves MODE_RUN for MODE_DRAIN
   uint64_t ctrl_rise = 0;
   uint64_t unmask_cycle = 0;  // first cycle of the K unmask enable in the job
+  uint64_t watched_op = 0;    // ks_op_e whose first command in the job is timed
+  uint64_t watched_cycle = 0;
+  uint64_t store_cycle = 0;   // DMA_STORE_K command
+  uint64_t k_aw_cycle = 0;    // AW of the K burst
+  uint32_t k_addr = 0;
   uint64_t mode_before = MODE_IDLE;
   bool ctrl_before = false;
 
@@ -147,6 +160,12 @@ class ReviewTest {
     if (request && !ctrl_before) ctrl_rise = bench.cycle;
     ctrl_before = request;
     if (!unmask_cycle && key_unmask_en.value()) unmask_cycle = bench.cycle;
+    if (!store_cycle && key_store.value()) store_cycle = bench.cycle;
+    if (k_addr && !k_aw_cycle && bench.top->o_axi_awvalid && bench.top->i_axi_awready &&
+        bench.top->o_axi_awaddr == k_addr)
+      k_aw_cycle = bench.cycle;
+    if (watched_op && !watched_cycle && ks_cmd_valid.value() && (ks_cmd.value() >> 24 & 0x1F) == watched_op)
+      watched_cycle = bench.cycle;
 
     if (stage == Stage::OFF) return;
     if (!underflow_cycle && force.underflow.value()) underflow_cycle = bench.cycle;
@@ -223,7 +242,7 @@ class ReviewTest {
   }
 
   void clear_observations() {
-    job_start = stop_cycle = ctrl_rise = unmask_cycle = 0;
+    job_start = stop_cycle = ctrl_rise = unmask_cycle = watched_cycle = store_cycle = k_aw_cycle = 0;
   }
 
   void settle() {
@@ -237,8 +256,10 @@ class ReviewTest {
     sw.power_up_and_configure();
     TB_CHECK(force.found(), "forceable residue chunk bus, count_r or o_rng_underflow of dhk_rng not found ('%s')",
              force.scope.c_str());
-    TB_CHECK(dma_cmd_valid.found() && dma_dest.found() && mode.found() && ctrl.found(),
-             "o_dma_cmd_valid, o_dma_dest, mode_r or i_ctrl_valid of dhk_seq not found");
+    TB_CHECK(dma_cmd_valid.found() && dma_dest.found() && mode.found() && ctrl.found() && ks_pending.found() &&
+                 rand_keyslot.found() && key_store.found(),
+             "o_dma_cmd_valid, o_dma_dest, mode_r, i_ctrl_valid, ks_pending_r, key_store of dhk_seq or o_rand_keyslot of "
+             "dhk_rng not found");
     TB_CHECK(z_take.found(), "write_take of the keyslot z store not found");
     TB_CHECK(key_unmask_en.found() && key_unmask_out.found() && key_mem_valid.found() && held_key.found(),
              "K unmask enable or output of the keyslot ('%s'), o_key_mem_valid or the K hold of dhk_top not found",
@@ -470,6 +491,263 @@ class ReviewTest {
     clear_observations();
     jobs.decaps_fresh(DHK_PSET_512, DECAPS_SLOT, decaps_key, "DECAPS after the abort");
   }
+
+  // BACK-TO-BACK JOBS ON ONE SLOT
+  // Both descriptors are posted with one doorbell, so the second job starts its checks right
+  // after the record of the first.
+  std::vector<Record> run_pair(const Descriptor& first, const Descriptor& second, const char* what) {
+    sw.post(first);
+    sw.post(second);
+    sw.doorbell();
+    std::vector<Record> records;
+    while (records.size() < 2) {
+      if (!sw.wait_irq(JOB_LIMIT, what)) break;
+      std::vector<Record> more = sw.collect();
+      sw.clear_irq();
+      records.insert(records.end(), more.begin(), more.end());
+    }
+    return records;
+  }
+
+  // A DECAPS whose first READ_S meets dry residues empties its slot. A ZEROIZE of the same slot
+  // queued behind it reports OK, and a DECAPS after that gets SLOT_EMPTY.
+  void zeroize_after_dry_decaps() {
+    const int pset = DHK_PSET_768;
+    bench.begin_case("decaps768-dry-then-zeroize");
+    ModelKey key = model_key(pset, 0x5EEB);
+    jobs.import_ok(pset, DRY_SLOT, key.pair.dk);
+    settle();
+    std::array<SlotImage, 4> before = stores.all();
+    Bytes m = random_bytes(jobs.rng(), 32);
+    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(pset, key.pair.ek, m.data());
+    Descriptor decaps;
+    decaps.opcode = DHK_OP_DECAPS;
+    decaps.pset = uint32_t(pset);
+    decaps.slot = DRY_SLOT;
+    decaps.tag = jobs.next_tag();
+    decaps.in_addr = CT_AREA;
+    decaps.key_addr = K_AREA + 0x300;
+    bench.mem->write_bytes(decaps.in_addr, encapsulated.c);
+    bench.mem->clear_written();
+    Descriptor zeroize;
+    zeroize.opcode = DHK_OP_ZEROIZE;
+    zeroize.pset = uint32_t(pset);
+    zeroize.slot = DRY_SLOT;
+    zeroize.tag = jobs.next_tag();
+    clear_dry();
+    dry_trigger = DryTrigger::READ_S;
+
+    std::vector<Record> records = run_pair(decaps, zeroize, "records of the DECAPS and the ZEROIZE");
+    dry_trigger = DryTrigger::OFF;
+    force.reject(false);
+    settle();
+    bench.wait_for([&] { return !stores.zeroize_busy(); }, 5000, "end of the zeroize");
+
+    TB_CHECK(dry_forced && dry_flag_in_pass, "o_rng_underflow did not rise inside an s-hat pass");
+    TB_CHECK(records.size() == 2 && records[0].status == DHK_ST_RNG_UNDERFLOW && records[1].status == DHK_ST_OK &&
+                 records[1].opcode == DHK_OP_ZEROIZE,
+             "%zu records, statuses %s and %s", records.size(), records.empty() ? "none" : status_name(records[0].status),
+             records.size() < 2 ? "none" : status_name(records[1].status));
+    TB_CHECK(bench.mem->written_in(decaps.key_addr, 32) == 0, "K written by the dry DECAPS");
+    std::array<SlotImage, 4> after = stores.all();
+    TB_CHECK(after[DRY_SLOT].all_zero() && !after[DRY_SLOT].valid, "slot %d after the ZEROIZE: %s", DRY_SLOT,
+             after[DRY_SLOT].census().c_str());
+    for (int s = 0; s < 4; ++s) {
+      if (s == DRY_SLOT) continue;
+      std::string why = slot_same(before[size_t(s)], after[size_t(s)], false);
+      TB_CHECK(why.empty(), "slot %d changed by the DECAPS and the ZEROIZE: %s", s, why.c_str());
+    }
+    jobs.decaps(pset, DRY_SLOT, encapsulated.c, encapsulated.K, DHK_ST_SLOT_EMPTY, "DECAPS after the ZEROIZE");
+  }
+
+  // An IMPORT with a wrong H(ek) over a slot that holds a key, and a DECAPS of that slot queued
+  // behind it. The IMPORT reports HASH_MISMATCH and leaves the slot empty, so the DECAPS gets
+  // SLOT_EMPTY and writes no K.
+  void decaps_after_failed_import() {
+    const int pset = DHK_PSET_512;
+    bench.begin_case("import512-hash_mismatch-then-decaps");
+    ModelKey old_key = model_key(pset, 0x5EEC);
+    jobs.import_ok(pset, IMPORT_SLOT, old_key.pair.dk);
+    settle();
+    ModelKey new_key = model_key(pset, 0x5EED);
+    Bytes dk = new_key.pair.dk;
+    dk[dk_hash_offset(pset) + 5] ^= 0x40;
+    Descriptor import;
+    import.opcode = DHK_OP_IMPORT;
+    import.pset = uint32_t(pset);
+    import.slot = IMPORT_SLOT;
+    import.policy = DHK_POLICY_MEMORY;
+    import.tag = jobs.next_tag();
+    import.in_addr = DK_AREA;
+    bench.mem->write_bytes(import.in_addr, dk);
+    Bytes m = random_bytes(jobs.rng(), 32);
+    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(pset, old_key.pair.ek, m.data());
+    Descriptor decaps;
+    decaps.opcode = DHK_OP_DECAPS;
+    decaps.pset = uint32_t(pset);
+    decaps.slot = IMPORT_SLOT;
+    decaps.tag = jobs.next_tag();
+    decaps.in_addr = CT_AREA;
+    decaps.key_addr = K_AREA + 0x400;
+    bench.mem->write_bytes(decaps.in_addr, encapsulated.c);
+    bench.mem->clear_written();
+
+    std::vector<Record> records = run_pair(import, decaps, "records of the IMPORT and the DECAPS");
+    settle();
+    bench.wait_for([&] { return !stores.zeroize_busy(); }, 5000, "end of the zeroize");
+    TB_CHECK(records.size() == 2 && records[0].status == DHK_ST_HASH_MISMATCH && records[1].status == DHK_ST_SLOT_EMPTY,
+             "%zu records, statuses %s and %s", records.size(), records.empty() ? "none" : status_name(records[0].status),
+             records.size() < 2 ? "none" : status_name(records[1].status));
+    TB_CHECK(bench.mem->written_in(decaps.key_addr, 32) == 0, "K written by the DECAPS of the emptied slot");
+    std::array<SlotImage, 4> after = stores.all();
+    TB_CHECK(after[IMPORT_SLOT].all_zero() && !after[IMPORT_SLOT].valid, "slot %d after the failed IMPORT: %s",
+             IMPORT_SLOT, after[IMPORT_SLOT].census().c_str());
+  }
+
+  // ABORT AHEAD OF THE K BURST
+  // DMA_STORE_K is issued in the last step of a DECAPS, where dhk_seq no longer stops for a
+  // request. The abort is aimed so that the request reaches dhk_seq in the issue cycle of the
+  // command, which puts the accepted CTRL write a few cycles ahead of the K burst. An abort that
+  // takes effect before the K burst has started must leave K unwritten.
+  void abort_ahead_of_k_burst() {
+    bench.begin_case("decaps512-abort-store_k");
+
+    clear_observations();
+    uint64_t call = bench.cycle;
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK);
+    bench.wait_for([&] { return ctrl_rise != 0; }, 1000, "abort request at dhk_seq");
+    uint64_t latency = ctrl_rise - call;
+    uint64_t accept_latency = ctrl_rise - bench.write_accept_cycle;
+    settle();
+
+    clear_observations();
+    Descriptor clean = decaps_job(K_AREA + 0x500);
+    k_addr = clean.key_addr;
+    JobResult result = sw.run(clean, JOB_LIMIT);
+    TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "clean DECAPS status %s",
+             status_name(result.record.status));
+    TB_CHECK(job_start && store_cycle > job_start && k_aw_cycle > store_cycle,
+             "clean DECAPS: DMA_STORE_K or the K burst not seen");
+    uint64_t store_at = store_cycle - job_start;
+    uint64_t burst_at = k_aw_cycle - job_start;
+    settle();
+
+    clear_observations();
+    Descriptor aborted = decaps_job(K_AREA + 0x600);
+    k_addr = aborted.key_addr;
+    bench.mem->clear_written();
+    sw.post(aborted);
+    sw.doorbell();
+    bench.wait_for([&] { return job_start != 0; }, 5000, "start of the DECAPS");
+    uint64_t aim = job_start + store_at;
+    if (aim > bench.cycle + latency) bench.ticks(aim - latency - bench.cycle);
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK);
+    uint64_t accepted = bench.write_accept_cycle;
+    bool ended = sw.wait_irq(JOB_LIMIT, "interrupt after the aborted DECAPS");
+    std::vector<Record> records = sw.collect();
+    sw.clear_irq();
+    settle();
+    k_addr = 0;
+
+    std::printf("decaps512-abort-store_k: CTRL write to request %lu cycles, DMA_STORE_K at cycle %lu and K burst at "
+                "%lu of the clean job; abort accepted at %lu, request at %lu, DMA_STORE_K at %lu, K burst at %lu\n",
+                (unsigned long)accept_latency, (unsigned long)store_at, (unsigned long)burst_at,
+                (unsigned long)(accepted - job_start), (unsigned long)(ctrl_rise - job_start),
+                (unsigned long)(store_cycle ? store_cycle - job_start : 0),
+                (unsigned long)(k_aw_cycle ? k_aw_cycle - job_start : 0));
+    TB_CHECK(ctrl_rise == aim, "abort request at cycle %lu of the job, aimed at %lu",
+             (unsigned long)(ctrl_rise - job_start), (unsigned long)(aim - job_start));
+    TB_CHECK(ended && records.size() == 1 && records.front().status == DHK_ST_ABORTED,
+             "aborted DECAPS: %zu records, status %s", records.size(),
+             records.empty() ? "none" : status_name(records.front().status));
+    size_t written = bench.mem->written_in(aborted.key_addr, 32);
+    TB_CHECK(written == 0 || (k_aw_cycle && k_aw_cycle <= accepted),
+             "%zu bytes of K written by a burst at cycle %lu of the job, after the abort took effect at %lu", written,
+             (unsigned long)(k_aw_cycle - job_start), (unsigned long)(accepted - job_start));
+  }
+
+  // ABORT IN THE ISSUE CYCLE OF A WAITED KEYSLOT COMMAND
+  // KS_KEY_OUT and KS_FILL_Z run until their done, and each is the only command of a step
+  // that waits on the keyslot. dhk_keyslot drops any command other than a read in the cycle of
+  // an abort. The abort is aimed so that the request reaches dhk_seq in the issue cycle of the
+  // command, counted from the start of a clean run of the same job. The job must still stop and
+  // complete as ABORTED, with no K written.
+  Descriptor keygen_job() {
+    Descriptor desc;
+    desc.opcode = DHK_OP_KEYGEN;
+    desc.pset = DHK_PSET_512;
+    desc.slot = KEYGEN_SLOT;
+    desc.policy = DHK_POLICY_MEMORY;
+    desc.tag = jobs.next_tag();
+    desc.out_addr = OUT_AREA;
+    return desc;
+  }
+
+  void abort_at_keyslot_command(const std::string& name, uint64_t ks_op, uint64_t after,
+                                const std::function<Descriptor()>& make) {
+    bench.begin_case(name);
+    const char* what = name.c_str();
+
+    // Write latency of CTRL to i_ctrl_valid at dhk_seq
+    clear_observations();
+    uint64_t call = bench.cycle;
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK);
+    bench.wait_for([&] { return ctrl_rise != 0; }, 1000, "abort request at dhk_seq");
+    uint64_t latency = ctrl_rise - call;
+    settle();
+
+    // Clean run
+    clear_observations();
+    watched_op = ks_op;
+    JobResult clean = sw.run(make(), JOB_LIMIT);
+    TB_CHECK(clean.completed && clean.record.status == DHK_ST_OK, "%s: clean run status %s", what,
+             status_name(clean.record.status));
+    TB_CHECK(job_start && watched_cycle > job_start, "%s: keyslot command not seen in the clean run", what);
+    uint64_t command_at = watched_cycle - job_start;
+    settle();
+
+    // Aborted run
+    clear_observations();
+    Descriptor aborted = make();
+    bench.mem->clear_written();
+    sw.post(aborted);
+    sw.doorbell();
+    bench.wait_for([&] { return job_start != 0; }, 5000, "start of the job");
+    uint64_t aim = job_start + command_at + after;
+    TB_CHECK(aim > bench.cycle + latency, "%s: the command comes too early to aim the abort at it", what);
+    if (aim > bench.cycle + latency) bench.ticks(aim - latency - bench.cycle);
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK);
+    bool ended = sw.wait_irq(ABORT_LIMIT, "interrupt after the aborted job");
+    watched_op = 0;
+
+    std::printf("%s: command at cycle %lu of the job, abort request at %lu (aimed %lu), command seen at %lu, stop "
+                "at %lu, sequencer mode %lu and ks_pending_r %lu at the end\n",
+                what, (unsigned long)command_at, (unsigned long)(ctrl_rise ? ctrl_rise - job_start : 0),
+                (unsigned long)(aim - job_start), (unsigned long)(watched_cycle ? watched_cycle - job_start : 0),
+                (unsigned long)(stop_cycle ? stop_cycle - job_start : 0), (unsigned long)mode.value(),
+                (unsigned long)ks_pending.value());
+    TB_CHECK(ctrl_rise == aim && watched_cycle + after == aim,
+             "%s: abort request at cycle %lu and command at %lu, aimed %lu cycles after it", what,
+             (unsigned long)(ctrl_rise - job_start), (unsigned long)(watched_cycle - job_start), (unsigned long)after);
+    if (ended) {
+      std::vector<Record> records = sw.collect();
+      sw.clear_irq();
+      settle();
+      TB_CHECK(records.size() == 1 && records.front().status == DHK_ST_ABORTED, "%s: %zu records, status %s", what,
+               records.size(), records.empty() ? "none" : status_name(records.front().status));
+      TB_CHECK(aborted.key_addr == 0 || bench.mem->written_in(aborted.key_addr, 32) == 0, "%s: K written under "
+               "ABORTED", what);
+      // The clear program ends with RNG_CLEAR, and no draw may refill the keyslot register after it
+      TB_CHECK(!any_set(rand_keyslot), "%s: o_rand_keyslot of dhk_rng holds fresh bits after the aborted job", what);
+      return;
+    }
+
+    // A hung engine is brought back by i_rst_n, so that the cases after this one still run
+    sw.forget_counts();
+    sw.power_up_and_configure();
+    jobs.import_ok(DHK_PSET_512, DECAPS_SLOT, decaps_key.pair.dk);
+    settle();
+  }
 };
 
 }  // namespace
@@ -477,11 +755,20 @@ class ReviewTest {
 TOP_TEST(top_stop_edges) {
   ReviewTest test(argc, argv);
   test.bench.plan({"sweep", "rng_underflow-import768-hz", "decaps512-abort-key_unmask", "rng_underflow-import768-s",
-                   "rng_underflow-decaps768-read_s"});
+                   "rng_underflow-decaps768-read_s", "decaps768-dry-then-zeroize", "import512-hash_mismatch-then-decaps",
+                   "decaps512-abort-store_k", "keygen512-abort-fill_z_next",
+                   "decaps512-abort-key_out_issue", "keygen512-abort-fill_z_issue"});
   test.start();
   test.underflow_in_hz_stream();
   test.abort_in_key_unmask();
   test.underflow_in_import_s();
   test.underflow_in_read_s();
+  test.zeroize_after_dry_decaps();
+  test.decaps_after_failed_import();
+  test.abort_ahead_of_k_burst();
+  test.abort_at_keyslot_command("keygen512-abort-fill_z_next", KS_FILL_Z, 1, [&test] { return test.keygen_job(); });
+  test.abort_at_keyslot_command("decaps512-abort-key_out_issue", KS_KEY_OUT, 0,
+                                [&test] { return test.decaps_job(K_AREA + 0x200); });
+  test.abort_at_keyslot_command("keygen512-abort-fill_z_issue", KS_FILL_Z, 0, [&test] { return test.keygen_job(); });
   return test.bench.finish();
 }
