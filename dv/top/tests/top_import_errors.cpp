@@ -45,7 +45,7 @@ TOP_TEST(top_import_errors) {
   for (const char* set : {"512", "768", "1024"}) {
     for (const char* key : {"key0", "key1"}) planned.push_back(std::string("unreduced_s_") + set + "_" + key);
   }
-  for (const char* name : {"dma_read_first", "dma_read_middle", "dma_read_last", "es_failure", "refusal_setup",
+  for (const char* name : {"dma_read_first", "dma_read_middle", "dma_read_last", "ek_modulus_then_dma_read", "es_failure", "refusal_setup",
                            "refuse_opcode_0", "refuse_opcode_6", "refuse_opcode_15", "refuse_import_pset_3",
                            "refuse_reserved_word5", "refuse_reserved_word7", "refuse_word0_bit6",
                            "refuse_word0_bit7", "refuse_word0_bit10", "refuse_word0_bit11", "refuse_word0_bit13",
@@ -212,6 +212,48 @@ TOP_TEST(top_import_errors) {
       TB_CHECK((sw.slot_valid() & 8u) == 0, "slot 3 still valid after DMA_READ at dk byte %zu", target);
       jobs.decaps(1, 3, Bytes(dhk::params(1).ct_bytes, 0x55), {}, DHK_ST_SLOT_EMPTY, "slot 3 after DMA_READ");
     }
+  }
+
+  // EK_MODULUS AND A READ ERROR IN ONE IMPORT
+  // The ek holds a value of q in its first coefficient, and the burst that holds the last dk
+  // byte fails. EK_MODULUS is reported only when the whole input was read without error, so
+  // the job must still read the H(ek) and z part and report DMA_READ.
+  bench.begin_case("ek_modulus_then_dma_read");
+  {
+    jobs.import_ok(1, 3, key_a.pair.dk);
+    Bytes bad = key_b.pair.dk;
+    put12(bad, dk_ek_offset(1), 0, 3329);
+    Bytes ek(bad.begin() + long(dk_ek_offset(1)), bad.begin() + long(dk_hash_offset(1)));
+    Bytes hash = dhk::sha3_256(ek);
+    std::copy(hash.begin(), hash.end(), bad.begin() + long(dk_hash_offset(1)));
+    TB_CHECK(!dhk::ek_modulus_ok(1, ek) && dhk::dk_hash_ok(1, bad), "model view of the altered ek");
+    uint32_t dk_addr = DK_AREA + 0x1000u * 61;
+    uint32_t last_byte = dk_addr + uint32_t(bad.size() - 1);
+    uint32_t hash_byte = dk_addr + uint32_t(dk_hash_offset(1));
+    bench.mem->write_bytes(dk_addr, bad);
+    auto covers = [](const tb::AxiTxn& txn, uint32_t byte) {
+      return byte >= txn.addr && byte < txn.addr + 16u * uint32_t(txn.len + 1);
+    };
+    bench.mem->read_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t {
+      return covers(txn, last_byte) ? AXI_SLVERR : 0;
+    };
+    Descriptor desc;
+    desc.opcode = DHK_OP_IMPORT;
+    desc.pset = 1;
+    desc.slot = 3;
+    desc.tag = jobs.next_tag();
+    desc.in_addr = dk_addr;
+    size_t reads_before = bench.mem->read_log().size();
+    JobResult result = sw.run(desc);
+    bench.mem->read_error_rule = nullptr;
+    bool hash_read = false;
+    for (size_t i = reads_before; i < bench.mem->read_log().size(); ++i) {
+      hash_read = hash_read || covers(bench.mem->read_log()[i], hash_byte);
+    }
+    TB_CHECK(hash_read, "the H(ek) and z part of the dk was never read after the bad ek coefficient");
+    TB_CHECK(result.record.status == DHK_ST_DMA_READ, "bad ek coefficient and a read error on the last dk byte: "
+             "status %s, expected DMA_READ", status_name(result.record.status));
+    TB_CHECK((sw.slot_valid() & 8u) == 0, "slot 3 still valid after the failed IMPORT");
   }
 
   // ENTROPY FAILURE DURING IMPORT
