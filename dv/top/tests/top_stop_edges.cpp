@@ -29,6 +29,7 @@ constexpr int DRY_SLOT = 2;             // slot of the DECAPS whose READ_S meets
 constexpr uint64_t KS_READ_S = 12;      // ks_op_e of dhk_keyslot_pkg
 constexpr uint64_t SECRET_PASS = 1;     // mode_e of dhk_keyslot_secret
 constexpr long DRY_IMPORT_BEATS = 200;  // s beats of the IMPORT before the force
+constexpr uint64_t LAST_WORD_FORCE = 215;  // force after the READ_S command, about 30 cycles before the buffer is dry
 constexpr uint64_t KS_FILL_Z = 8;
 constexpr uint64_t KS_KEY_OUT = 17;
 constexpr int KEYGEN_SLOT = 3;
@@ -97,6 +98,7 @@ class ReviewTest {
     key_scope = signals.outermost_scope({"i_mem_start", "i_bus_start", "o_mem_valid", "o_mem", "o_kb_shares"});
     key_unmask_en = signals.find(key_scope, "mem_en_r");
     key_unmask_out = signals.find(key_scope + ".u_unmask", "x_r");
+    key_shares = signals.find(key_scope, "key_r");
     std::string keyslot =
         signals.outermost_scope({"o_s_valid", "o_s", "i_key_valid", "i_key", "o_key_mem_valid", "o_key_mem"});
     key_mem_valid = signals.find(keyslot, "o_key_mem_valid");
@@ -106,6 +108,7 @@ class ReviewTest {
     ks_cmd = signals.find(keyslot, "i_cmd");
     ks_s_valid = signals.find(keyslot, "o_s_valid");
     ks_s = signals.find(keyslot, "o_s");
+    key_valid = signals.find(keyslot, "i_key_valid");
     secret_beat = signals.find(keyslot, "coef_to_secret");
     std::string secret = signals.outermost_scope({"i_pass_start", "i_write_start", "i_last_poly", "o_write_done"});
     secret_we = signals.find(secret, "ram_we");
@@ -125,7 +128,7 @@ class ReviewTest {
   SignalRef dma_cmd_valid, dma_dest, mode, ctrl, z_take, ks_pending, rand_keyslot, key_store;
   SignalRef ks_cmd_valid, ks_cmd, ks_s_valid, ks_s, secret_beat, secret_we, secret_data, secret_mode;
   std::string key_scope;
-  SignalRef key_unmask_en, key_unmask_out, key_mem_valid, held_key;
+  SignalRef key_unmask_en, key_unmask_out, key_mem_valid, held_key, key_shares, key_valid;
   ModelKey decaps_key;
 
   // OBSERVATIONS
@@ -136,6 +139,7 @@ class ReviewTest {
   uint64_t watched_op = 0;    // ks_op_e whose first command in the job is timed
   uint64_t watched_cycle = 0;
   uint64_t store_cycle = 0;   // DMA_STORE_K command
+  uint64_t key_cycle = 0;     // K shares on i_key of dhk_keyslot
   uint64_t k_aw_cycle = 0;    // AW of the K burst
   uint32_t k_addr = 0;
   uint64_t mode_before = MODE_IDLE;
@@ -161,6 +165,7 @@ class ReviewTest {
     ctrl_before = request;
     if (!unmask_cycle && key_unmask_en.value()) unmask_cycle = bench.cycle;
     if (!store_cycle && key_store.value()) store_cycle = bench.cycle;
+    if (!key_cycle && key_valid.value()) key_cycle = bench.cycle;
     if (k_addr && !k_aw_cycle && bench.top->o_axi_awvalid && bench.top->i_axi_awready &&
         bench.top->o_axi_awaddr == k_addr)
       k_aw_cycle = bench.cycle;
@@ -194,11 +199,14 @@ class ReviewTest {
   // Counts what the secret store writes and streams around the force. A write or an s beat
   // counts as dry when o_rng_underflow is high in its cycle, for a beat also in the cycle before,
   // because the beat leaves the refresh a cycle after its residues.
-  enum class DryTrigger { OFF, SECRET_BEATS, READ_S };
+  enum class DryTrigger { OFF, SECRET_BEATS, READ_S, READ_S_LAST_WORD };
   DryTrigger dry_trigger = DryTrigger::OFF;
   bool dry_forced = false;
   long dry_beats = 0;
   uint64_t dry_force_cycle = 0;
+  int dry_passes = 0;        // READ_S passes of the job before the one the force is aimed at
+  int read_s_seen = 0;
+  uint64_t read_s_cycle = 0;  // command of the pass the force is aimed at
   uint64_t dry_flag_cycle = 0;
   bool dry_flag_in_pass = false;
   bool flag_before = false;
@@ -210,6 +218,8 @@ class ReviewTest {
   void clear_dry() {
     dry_forced = false;
     dry_beats = 0;
+    read_s_seen = 0;
+    read_s_cycle = 0;
     dry_force_cycle = dry_flag_cycle = 0;
     dry_flag_in_pass = flag_before = false;
     fresh_writes = dry_writes = fresh_shares = dry_shares = 0;
@@ -223,8 +233,12 @@ class ReviewTest {
       if (dry_trigger == DryTrigger::SECRET_BEATS) {
         if (secret_beat.value()) ++dry_beats;
         start = dry_beats >= DRY_IMPORT_BEATS;
-      } else {
+      } else if (dry_trigger == DryTrigger::READ_S) {
         start = ks_cmd_valid.value() && (ks_cmd.value() >> 24 & 0x1F) == KS_READ_S;
+      } else {
+        if (ks_cmd_valid.value() && (ks_cmd.value() >> 24 & 0x1F) == KS_READ_S && read_s_seen++ == dry_passes)
+          read_s_cycle = bench.cycle;
+        start = read_s_cycle && bench.cycle == read_s_cycle + LAST_WORD_FORCE;
       }
       if (start) {
         force.reject(true);
@@ -242,7 +256,7 @@ class ReviewTest {
   }
 
   void clear_observations() {
-    job_start = stop_cycle = ctrl_rise = unmask_cycle = watched_cycle = store_cycle = k_aw_cycle = 0;
+    job_start = stop_cycle = ctrl_rise = unmask_cycle = watched_cycle = store_cycle = k_aw_cycle = key_cycle = 0;
   }
 
   void settle() {
@@ -261,8 +275,10 @@ class ReviewTest {
              "o_dma_cmd_valid, o_dma_dest, mode_r, i_ctrl_valid, ks_pending_r, key_store of dhk_seq or o_rand_keyslot of "
              "dhk_rng not found");
     TB_CHECK(z_take.found(), "write_take of the keyslot z store not found");
-    TB_CHECK(key_unmask_en.found() && key_unmask_out.found() && key_mem_valid.found() && held_key.found(),
-             "K unmask enable or output of the keyslot ('%s'), o_key_mem_valid or the K hold of dhk_top not found",
+    TB_CHECK(key_unmask_en.found() && key_unmask_out.found() && key_mem_valid.found() && held_key.found() &&
+                 key_shares.found() && key_valid.found(),
+             "K unmask enable, output or key register of the keyslot ('%s'), i_key_valid, o_key_mem_valid or the K "
+             "hold of dhk_top not found",
              key_scope.c_str());
     TB_CHECK(stores.found(), "keyslot stores not found among the public signals");
     TB_CHECK(ks_cmd_valid.found() && ks_cmd.found() && ks_s_valid.found() && ks_s.found() && secret_beat.found(),
@@ -492,6 +508,44 @@ class ReviewTest {
     jobs.decaps_fresh(DHK_PSET_512, DECAPS_SLOT, decaps_key, "DECAPS after the abort");
   }
 
+  // RNG_UNDERFLOW IN THE LAST WORD OF A SLOT
+  // The force starts late in the READ_S pass of the last polynomial of a DECAPS-768, so that
+  // the residues run dry inside its last word. The words ahead of it are written back, and from
+  // the flag on nothing is written or streamed with a share. The slot still ends empty.
+  void underflow_in_last_word() {
+    const int pset = DHK_PSET_768;
+    bench.begin_case("rng_underflow-decaps768-last_word");
+    ModelKey key = model_key(pset, 0x5EEE);
+    jobs.import_ok(pset, DRY_SLOT, key.pair.dk);
+    settle();
+    Bytes m = random_bytes(jobs.rng(), 32);
+    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(pset, key.pair.ek, m.data());
+    clear_dry();
+    dry_passes = 2;
+    dry_trigger = DryTrigger::READ_S_LAST_WORD;
+
+    jobs.decaps(pset, DRY_SLOT, encapsulated.c, encapsulated.K, DHK_ST_RNG_UNDERFLOW, "rng_underflow-decaps768-last_word");
+    dry_trigger = DryTrigger::OFF;
+    force.reject(false);
+    settle();
+    bench.wait_for([&] { return !stores.zeroize_busy(); }, 5000, "end of the zeroize");
+
+    // Coefficient n of a pass takes its residues 3 + n cycles after the command
+    long coefficient = dry_flag_cycle && read_s_cycle ? long(dry_flag_cycle - read_s_cycle) - 3 : -1;
+    std::printf("rng_underflow-decaps768-last_word: third READ_S at cycle %lu, force at %lu, o_rng_underflow at %lu "
+                "(coefficient %ld, %s a pass), non-zero s-hat writes %ld before and %ld under the flag, non-zero s "
+                "beats %ld before and %ld after it\n",
+                (unsigned long)read_s_cycle, (unsigned long)dry_force_cycle, (unsigned long)dry_flag_cycle, coefficient,
+                dry_flag_in_pass ? "inside" : "outside", fresh_writes, dry_writes, fresh_shares, dry_shares);
+    TB_CHECK(dry_forced && dry_flag_in_pass && coefficient >= 240 && coefficient <= 255,
+             "o_rng_underflow at coefficient %ld of the last pass, not in its last word", coefficient);
+    TB_CHECK(dry_writes == 0, "%ld non-zero s-hat words written back under dry residues", dry_writes);
+    TB_CHECK(dry_shares == 0, "%ld s beats carried shares after the residues ran dry", dry_shares);
+    std::array<SlotImage, 4> after = stores.all();
+    TB_CHECK(after[DRY_SLOT].all_zero() && !after[DRY_SLOT].valid, "slot %d after the dry last word: %s", DRY_SLOT,
+             after[DRY_SLOT].census().c_str());
+  }
+
   // BACK-TO-BACK JOBS ON ONE SLOT
   // Both descriptors are posted with one doorbell, so the second job starts its checks right
   // after the record of the first.
@@ -666,6 +720,72 @@ class ReviewTest {
              (unsigned long)(k_aw_cycle - job_start), (unsigned long)(accepted - job_start));
   }
 
+  // ABORT BETWEEN SELECT AND K
+  // dhk_pams gives the selected K shares 47 cycles after its SELECT, in the cycle of a KS_NOP
+  // that opens the keyslot enable, and the KS_NOP step is a barrier. An abort between the two
+  // stops the job at that barrier while dhk_pams runs on. Its zeroize mask names another slot,
+  // so the keyslot clock runs while the zeroize lasts. Once the ABORTED job is over, no share
+  // of K may be left in the key register of dhk_keyslot.
+  void abort_before_selected_key() {
+    bench.begin_case("decaps512-abort-select_zeroize");
+    const int other_slot = 3;
+
+    clear_observations();
+    uint64_t call = bench.cycle;
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK);
+    bench.wait_for([&] { return ctrl_rise != 0; }, 1000, "abort request at dhk_seq");
+    uint64_t latency = ctrl_rise - call;
+    settle();
+
+    clear_observations();
+    JobResult result = sw.run(decaps_job(K_AREA + 0x700), JOB_LIMIT);
+    TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "clean DECAPS status %s",
+             status_name(result.record.status));
+    TB_CHECK(job_start && key_cycle > job_start, "clean DECAPS: no K on i_key of dhk_keyslot");
+    uint64_t key_at = key_cycle - job_start;
+    settle();
+
+    clear_observations();
+    Descriptor aborted = decaps_job(K_AREA + 0x800);
+    bench.mem->clear_written();
+    sw.post(aborted);
+    sw.doorbell();
+    bench.wait_for([&] { return job_start != 0; }, 5000, "start of the DECAPS");
+    uint64_t aim = job_start + key_at - 20;
+    if (aim > bench.cycle + latency) bench.ticks(aim - latency - bench.cycle);
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK | (1u << (DHK_CTRL_ZEROIZE_SHIFT + other_slot)));
+    bool ended = sw.wait_irq(JOB_LIMIT, "interrupt after the aborted DECAPS");
+    std::vector<Record> records = sw.collect();
+    sw.clear_irq();
+    settle();
+    bench.wait_for([&] { return !stores.zeroize_busy(); }, 5000, "end of the zeroize");
+
+    std::printf("decaps512-abort-select_zeroize: K on i_key at cycle %lu of the clean job; abort request at %lu, drain "
+                "from %lu, K on i_key at %lu of the aborted job\n",
+                (unsigned long)key_at, (unsigned long)(ctrl_rise - job_start),
+                (unsigned long)(stop_cycle ? stop_cycle - job_start : 0),
+                (unsigned long)(key_cycle ? key_cycle - job_start : 0));
+    // The first drain cycle is the cycle the KS_NOP would have been issued in
+    TB_CHECK(ctrl_rise == aim && stop_cycle && stop_cycle <= job_start + key_at,
+             "abort request at cycle %lu and drain from %lu of the job, K due at %lu", (unsigned long)(ctrl_rise - job_start),
+             (unsigned long)(stop_cycle - job_start), (unsigned long)key_at);
+    TB_CHECK(ended && records.size() == 1 && records.front().status == DHK_ST_ABORTED,
+             "aborted DECAPS: %zu records, status %s", records.size(),
+             records.empty() ? "none" : status_name(records.front().status));
+    TB_CHECK(bench.mem->written_in(aborted.key_addr, 32) == 0, "K written under ABORTED");
+    // Share d of K sits at bits 256 d to 256 d + 255, byte i of K at bits 8 i to 8 i + 7
+    Bytes combined(32, 0);
+    for (size_t i = 0; i < 32; ++i) {
+      for (size_t d = 0; d < 3; ++d) combined[i] ^= uint8_t(field(key_shares, 256 * d + 8 * i, 8));
+    }
+    std::printf("decaps512-abort-select_zeroize: key register %s, its shares %s the K of the model\n",
+                any_set(key_shares) ? "not zero" : "zero", combined == expected_k ? "recombine to" : "do not give");
+    TB_CHECK(!any_set(key_shares), "the key register of dhk_keyslot holds K shares after the aborted job");
+
+    clear_observations();
+    jobs.decaps_fresh(DHK_PSET_512, DECAPS_SLOT, decaps_key, "DECAPS after the abort");
+  }
+
   // ABORT IN THE ISSUE CYCLE OF A WAITED KEYSLOT COMMAND
   // KS_KEY_OUT and KS_FILL_Z run until their done, and each is the only command of a step
   // that waits on the keyslot. dhk_keyslot drops any command other than a read in the cycle of
@@ -755,17 +875,19 @@ class ReviewTest {
 TOP_TEST(top_stop_edges) {
   ReviewTest test(argc, argv);
   test.bench.plan({"sweep", "rng_underflow-import768-hz", "decaps512-abort-key_unmask", "rng_underflow-import768-s",
-                   "rng_underflow-decaps768-read_s", "decaps768-dry-then-zeroize", "import512-hash_mismatch-then-decaps",
-                   "decaps512-abort-store_k", "keygen512-abort-fill_z_next",
+                   "rng_underflow-decaps768-read_s", "rng_underflow-decaps768-last_word", "decaps768-dry-then-zeroize", "import512-hash_mismatch-then-decaps",
+                   "decaps512-abort-store_k", "decaps512-abort-select_zeroize", "keygen512-abort-fill_z_next",
                    "decaps512-abort-key_out_issue", "keygen512-abort-fill_z_issue"});
   test.start();
   test.underflow_in_hz_stream();
   test.abort_in_key_unmask();
   test.underflow_in_import_s();
   test.underflow_in_read_s();
+  test.underflow_in_last_word();
   test.zeroize_after_dry_decaps();
   test.decaps_after_failed_import();
   test.abort_ahead_of_k_burst();
+  test.abort_before_selected_key();
   test.abort_at_keyslot_command("keygen512-abort-fill_z_next", KS_FILL_Z, 1, [&test] { return test.keygen_job(); });
   test.abort_at_keyslot_command("decaps512-abort-key_out_issue", KS_KEY_OUT, 0,
                                 [&test] { return test.decaps_job(K_AREA + 0x200); });
