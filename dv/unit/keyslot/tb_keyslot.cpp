@@ -3,6 +3,7 @@
 #include <cstdio>
 #include <deque>
 #include <random>
+#include <utility>
 #include <vector>
 
 #include "Vdhk_keyslot.h"
@@ -1241,6 +1242,39 @@ int main(int argc, char** argv) {
     check_region_zero(bench, 3, "dry import");
     TB_CHECK(import_key(bench, 3, keys[3], 0), "slot 3 not valid after import");
     check_s(bench, 3, keys[3], "import after a dry import");
+
+    // The residues run dry in the first word of the first polynomial and in the last word of
+    // the last one. Either pass empties the slot, and no beat from the flag on carries a share.
+    const int last = keys[3].k - 1;
+    for (const auto& [poly, delay] : {std::pair<int, size_t>{0, 4}, std::pair<int, size_t>{last, 250}}) {
+      bench.clear_streams();
+      bench.command(encode_cmd(KS_READ_S, 3, poly));
+      bench.idle(int(delay));
+      bench.dry_residues = true;
+      bench.idle(int(270 - delay));
+      size_t fresh = 0;
+      while (fresh < bench.s_beats.size() &&
+             recombine(bench.s_beats[fresh].second) == keys[3].s_hat[size_t(poly)][fresh] &&
+             (bench.s_beats[fresh].second.share[0] | bench.s_beats[fresh].second.share[1] |
+              bench.s_beats[fresh].second.share[2]) != 0)
+        ++fresh;
+      size_t shared_after = 0;
+      for (size_t n = fresh; n < bench.s_beats.size(); ++n) {
+        const CoefSh& beat = bench.s_beats[n].second;
+        shared_after += (beat.share[0] | beat.share[1] | beat.share[2]) != 0;
+      }
+      std::printf("underflow: poly %d dry %zu cycles into READ_S, %zu key beats before the flag\n", poly, delay, fresh);
+      TB_CHECK(bench.s_beats.size() == 256, "poly %d: READ_S gave %zu beats", poly, bench.s_beats.size());
+      TB_CHECK(fresh + 6 >= delay && fresh <= delay, "poly %d: %zu key beats before dry residues at %zu cycles", poly,
+               fresh, delay);
+      TB_CHECK(shared_after == 0, "poly %d: %zu beats carried shares after the residues ran dry", poly, shared_after);
+      TB_CHECK(!(bench.top()->o_slot_valid >> 3 & 1), "slot 3 valid after a dry READ_S of poly %d", poly);
+      bench.wait_not_busy();
+      bench.dry_residues = false;
+      check_region_zero(bench, 3, "dry READ_S");
+      TB_CHECK(import_key(bench, 3, keys[3], 0), "slot 3 not valid after import");
+    }
+    check_s(bench, 3, keys[3], "import after the dry first and last words");
   }
 
   // RESET IN MID-STREAM, then the sweep again
