@@ -786,6 +786,38 @@ class ReviewTest {
     jobs.decaps_fresh(DHK_PSET_512, DECAPS_SLOT, decaps_key, "DECAPS after the abort");
   }
 
+  // ABORT WHILE THE ENTROPY SOURCE STALLS
+  // A KEYGEN waits in its reseed for entropy words that never come. The abort must still stop
+  // the job, which then completes as ABORTED with no further entropy word.
+  void abort_in_entropy_stall() {
+    bench.begin_case("keygen512-abort-entropy_stall");
+    long words_before = long(bench.entropy->taken().size());
+    bench.entropy->valid_percent = 0;
+    clear_observations();
+    sw.post(keygen_job());
+    sw.doorbell();
+    bench.wait_for([&] { return bench.top->o_es_ready != 0; }, 5000, "o_es_ready of the KEYGEN reseed");
+    bench.ticks(100);
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK);
+    uint64_t accepted = bench.write_accept_cycle;
+    bool ended = sw.wait_irq(ABORT_LIMIT, "interrupt after the abort in the entropy stall");
+    long words_taken = long(bench.entropy->taken().size()) - words_before;
+    std::printf("keygen512-abort-entropy_stall: abort accepted at cycle %lu of the job, %s, sequencer mode %lu, %ld "
+                "entropy words taken\n",
+                (unsigned long)(accepted - job_start),
+                ended ? "record written" : "no record within the limit", (unsigned long)mode.value(), words_taken);
+    TB_CHECK(ended, "the aborted KEYGEN did not complete while the entropy source stalled");
+
+    // The source comes back, and the job must end as ABORTED
+    bench.entropy->valid_percent = 100;
+    if (!ended) ended = sw.wait_irq(JOB_LIMIT, "interrupt once the entropy source is back");
+    std::vector<Record> records = sw.collect();
+    sw.clear_irq();
+    settle();
+    TB_CHECK(records.size() == 1 && records.front().status == DHK_ST_ABORTED, "%zu records, status %s",
+             records.size(), records.empty() ? "none" : status_name(records.front().status));
+  }
+
   // ABORT IN THE ISSUE CYCLE OF A WAITED KEYSLOT COMMAND
   // KS_KEY_OUT and KS_FILL_Z run until their done, and each is the only command of a step
   // that waits on the keyslot. dhk_keyslot drops any command other than a read in the cycle of
@@ -876,7 +908,8 @@ TOP_TEST(top_stop_edges) {
   ReviewTest test(argc, argv);
   test.bench.plan({"sweep", "rng_underflow-import768-hz", "decaps512-abort-key_unmask", "rng_underflow-import768-s",
                    "rng_underflow-decaps768-read_s", "rng_underflow-decaps768-last_word", "decaps768-dry-then-zeroize", "import512-hash_mismatch-then-decaps",
-                   "decaps512-abort-store_k", "decaps512-abort-select_zeroize", "keygen512-abort-fill_z_next",
+                   "decaps512-abort-store_k", "decaps512-abort-select_zeroize", "keygen512-abort-entropy_stall",
+                   "keygen512-abort-fill_z_next",
                    "decaps512-abort-key_out_issue", "keygen512-abort-fill_z_issue"});
   test.start();
   test.underflow_in_hz_stream();
@@ -888,6 +921,7 @@ TOP_TEST(top_stop_edges) {
   test.decaps_after_failed_import();
   test.abort_ahead_of_k_burst();
   test.abort_before_selected_key();
+  test.abort_in_entropy_stall();
   test.abort_at_keyslot_command("keygen512-abort-fill_z_next", KS_FILL_Z, 1, [&test] { return test.keygen_job(); });
   test.abort_at_keyslot_command("decaps512-abort-key_out_issue", KS_KEY_OUT, 0,
                                 [&test] { return test.decaps_job(K_AREA + 0x200); });
