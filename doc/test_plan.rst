@@ -40,7 +40,10 @@ testbench of their own.
    * - ``keyslot``
      - Import masking with s values at and above q, refresh after use
        (recombined value unchanged, shares changed), zeroize, policy, the K
-       unmask point only under the memory policy.
+       unmask point only under the memory policy. Dry residues in a READ_S
+       pass (36 cycles in, in the first word of the first polynomial and in
+       the last word of the last one) and in an IMPORT empty the slot and
+       leave no share on ``o_s``.
    * - ``host``
      - Register map, reset values and access types, completion reservation,
        queue depth, descriptor checks, abort and soft reset with zeroize
@@ -108,6 +111,9 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        3329 to 4095, DMA_READ and ES_FAILURE in IMPORT, and every descriptor
        check, each leaving the slots as the specification says. An IMPORT at
        each set leaves no keyslot or residue draw in ``dhk_rng``.
+       ``ek_modulus_then_dma_read`` combines a value of q in the first ek
+       coefficient with a read error on the last dk byte, and expects the
+       H(ek) and z part to be read and the job to report DMA_READ.
    * - ``top_host``
      - Queue depth of eight, a full completion ring, a doorbell after a long
        idle stretch, abort and soft reset with jobs taken, ``i_rst_n`` in the
@@ -187,7 +193,33 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        s beat with a share from the cycle after it rose, the RNG_UNDERFLOW
        record, the target slot empty and zero and the other slots unchanged.
        The DECAPS case also expects no K, and a DECAPS that matches the model
-       after a new IMPORT of the key.
+       after a new IMPORT of the key. ``rng_underflow-decaps768-last_word``
+       starts the rejection late in the third s-hat pass, so the residues run
+       dry inside its last word, with the same expectations.
+
+       Two cases post two jobs on one slot with one doorbell.
+       ``decaps768-dry-then-zeroize`` queues a ZEROIZE behind a DECAPS whose
+       first s-hat pass runs dry and expects RNG_UNDERFLOW, then OK, the slot
+       empty and zero and a later DECAPS refused with SLOT_EMPTY.
+       ``import512-hash_mismatch-then-decaps`` queues a DECAPS behind an
+       IMPORT with a wrong H(ek) over a slot that holds a key, and expects
+       HASH_MISMATCH, then SLOT_EMPTY with no K written.
+
+       The abort cases take a cycle from a clean run of the same job and aim
+       the request at it. ``decaps512-abort-key_out_issue`` and
+       ``keygen512-abort-fill_z_issue`` aim it at the issue cycle of KS_KEY_OUT
+       and KS_FILL_Z, and ``keygen512-abort-fill_z_next`` at the cycle after
+       KS_FILL_Z. Each expects one ABORTED record within 30,000 cycles and no
+       fresh bits left in ``o_rand_keyslot`` of ``dhk_rng``. A hung engine is
+       reset so that the later cases still run. ``decaps512-abort-store_k``
+       aims it at the issue cycle of DMA_STORE_K and expects no K in memory
+       when the K burst starts after the cycle the CTRL write was accepted.
+       ``decaps512-abort-select_zeroize`` aborts 20 cycles before the selected
+       K reaches ``dhk_keyslot``, with a zeroize mask that names slot 3, and
+       expects the key register of ``dhk_keyslot`` to be zero once the
+       ABORTED job is over. ``keygen512-abort-entropy_stall`` stops the
+       entropy source during the reseed of a KEYGEN and aborts it. It expects
+       the ABORTED record within 30,000 cycles.
    * - ``top_meet``
      - Requests that meet on one keyslot, buffer, ring entry, register or the
        key bus, each against the outcome the interface specification gives
