@@ -413,3 +413,46 @@ A read-through of ``dhk_xof`` against the programs that drive it gave row F1.
        only on these commands.
      - ``top_entropy_errors:xof_limit_held-encaps768``, which fails on the
        earlier RTL, and the HASH check of the ``xof_limit`` unit test.
+
+Review of dhk_rng
+-----------------
+
+A second read-through of ``dhk_rng`` after its split into parts worked commands
+against draws in the same cycle and gave rows G1 to G3. The programs issue none
+of these pairs, so each was shown in the unit test only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - G1
+     - RNG_CLEAR accepted in a cycle that allocates bits. The clear wins over
+       the load, so the consumer registers, the residue lanes and
+       ``o_res_cbd`` read zero while the keystream advances and both buffers
+       pop. A consumer drawing in that cycle would run on zero randomness.
+     - medium
+     - ``a_no_draw_with_clear`` in ``dhk_rng`` refuses the pair, which no
+       program issues.
+     - ``rng:clear_with_draw``, which the assertion answers.
+   * - G2
+     - A CBD draw in the cycle that accepts RNG_SECRET. Its second chunk
+       cycle is gated by the idle state, so 12 of its 24 chunks were never
+       taken, against the buffer sizing.
+     - low
+     - ``a_no_cbd_draw_with_secret`` refuses the pair. RNG_RESEED restarts
+       the buffer, so a CBD draw beside it loses nothing and stays allowed.
+     - ``rng:cbd_tail_under_command`` and ``rng:reseed_with_draw``.
+   * - G3
+     - A residue draw that runs dry in the cycle that accepts RNG_RESEED set
+       ``o_rng_underflow`` in the edge at which the command clears it, so the
+       flag was still high at the done of the reseed and would have ended
+       the new job with RNG_UNDERFLOW.
+     - low
+     - The underflow of a draw in the accept cycle of RNG_RESEED is not
+       taken, because it belongs to the job before it.
+     - ``rng:underflow_in_reseed_cycle``, which fails on the earlier RTL.

@@ -8,8 +8,6 @@ as ``test:case`` in ``dv/known_issues.txt``, which keeps them from failing CI.
 
 Release 1.0 is not yet met. A release passes make pnr for every block, and
 only ``dhk_host``, ``dhk_seq``, ``dhk_pams`` and ``dhk_decode`` have passed it. No listed case shows data corruption or a hang.
-The three ``dhk_rng`` cases show zero randomness, lost chunks or a stale
-flag only for a command issued beside a draw, which the programs are not known to do.
 
 Failing cases and proofs
 ------------------------
@@ -29,22 +27,6 @@ Failing cases and proofs
   whole input after a bad ek coefficient. The record, the entropy words and
   the empty target slot are as specified, and an ENCAPS with a bad ek value
   reads its whole ek.
-* ``rng:clear_with_draw``: ``dhk_rng`` accepts RNG_CLEAR in a cycle that
-  allocates bits. The clear wins over the load, so the consumer registers, the
-  residue lanes and ``o_res_cbd`` read zero in the next cycle while the
-  keystream still advances and both buffers pop. No assertion in ``dhk_rng``
-  refuses the pair, and ``a_no_keyslot_draw_after_clear`` in ``dhk_seq``
-  covers only the keyslot and residue draws. A consumer drawing in that cycle
-  would run on zero randomness.
-* ``rng:cbd_tail_under_command``: a CBD draw in the cycle that accepts
-  RNG_SECRET loses its second set of 12 chunks, because the chunk cycle after a
-  CBD draw is gated with idle. The buffer sizing counts 24 chunks a draw. No
-  assertion refuses the pair. The programs issue RNG_SECRET only before their
-  first CBD draw.
-* ``rng:underflow_in_reseed_cycle``: a residue draw that runs dry in the
-  cycle that accepts RNG_RESEED sets ``o_rng_underflow`` in the same edge at
-  which the command clears it, and the set wins. The flag is still high at the
-  done of the reseed and would end the new job with RNG_UNDERFLOW.
 
 Targets and measurements
 ------------------------

@@ -445,7 +445,8 @@ module dhk_rng
     if (!i_rst_n) begin
       underflow_r <= 1'b0;
     end else begin
-      underflow_r <= underflow_nxt || underflow || cbd_underflow;
+      // A draw that runs dry in the cycle that accepts RNG_RESEED belongs to the job before it
+      underflow_r <= underflow_nxt || (!reseed_accept && (underflow || cbd_underflow));
     end
   end
 
@@ -550,6 +551,13 @@ module dhk_rng
   // CBD draws come at most every second cycle, because each one owns the next chunk cycle.
   a_cbd_draw_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cbd_draw |-> !cbd_tail_r);
+  // The clear wins over a load, and RNG_SECRET would take the chunk cycle after a CBD draw
+  // while its buffer runs on. RNG_RESEED restarts the buffer, so it may meet a CBD draw.
+  a_no_draw_with_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) clear |-> i_alloc == '0);
+  a_no_cbd_draw_with_secret :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cbd_draw && cmd_accept |-> i_cmd.op != RNG_SECRET);
   a_cbd_without_lanes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cbd_chunk_draw |-> !(idle && (i_alloc.pams || i_alloc.decode || i_alloc.residues != 2'd0)));
