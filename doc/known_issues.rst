@@ -44,13 +44,15 @@ Targets and measurements
   ``dhk_top`` only. The physical notes give every figure.
 * make gate-top runs the netlist without delays and runs ``top_gate`` only. It
   was not run on a routed netlist.
-* make synth, make netlist-check and make gate-reset of ``dhk_top`` and of
-  every unit, and make gate-top, ran on the sources of commit 8546086. An RTL
-  change made after that commit is not in these netlists until they are run
-  again. The synthesis figures of the layout parts ``dhk_poly_engine`` and
-  ``dhk_mkeccak_share`` are from older sources.
-  The ``dhk_rng`` rows are the exception: its parts and the unit were
-  synthesized again after the keystream steering.
+* make synth, make netlist-check and make gate-reset of ``dhk_top``, and make
+  gate-top, ran on the sources of commit 8546086, so the residue draw windows
+  of ``dhk_seq``, the dry-draw handling of ``dhk_keyslot``, the XOF limit flag
+  of ``dhk_xof`` and the keystream steering of ``dhk_rng`` are not in the
+  ``dhk_top`` netlist. The units ``dhk_keyslot``, ``dhk_seq`` and ``dhk_xof``
+  ran again on commit 69e68cb, and ``dhk_rng`` and its parts after the
+  keystream steering. The other units ran on commit 8546086, and their sources
+  have changed since in comments at most. The synthesis figures of the layout
+  parts ``dhk_poly_engine`` and ``dhk_mkeccak_share`` are from older sources.
 * ``.ci/run`` took 62 minutes against the half-hour target, on this machine
   with two layouts beside it at low priority. The mutant stage is the long
   pole: its unit rows spend most of their 20,917 CPU seconds building their

@@ -454,15 +454,16 @@ Results
 
 Synthesis (make synth DESIGN=<top>). Setup slack is at the slow corner (WC) and hold
 slack at the fast corner (BC), both before placement, with ideal clocks and no wire load.
-Each figure comes from the sources of its own run. The rows of dhk_top and of every unit
-were synthesized on the sources of commit 8546086, whose SDC timed the ports against a
-virtual clock that carried 120 ps of latency, as did clk. The rows of dhk_rng and its
-four parts ran later, on the keystream steering of dhk_rng, which the dhk_top row
-predates. The rows of dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are
-older and on the SDC before that. Before placement every clock is ideal, and all three
-versions of the SDC, the current one with its register reference pin included, give the
-same port and register timing. The dhk_dma, dhk_keyslot, dhk_host, dhk_mkeccak,
-dhk_decode and dhk_xof runs gave the same setup WNS as before.
+Each figure comes from the sources of its own run. The rows of dhk_keyslot, dhk_seq and
+dhk_xof were synthesized on the sources of commit 69e68cb with the current SDC. The rows
+of dhk_top and of the other units ran on the sources of commit 8546086, whose SDC timed
+the ports against a virtual clock that carried 120 ps of latency, as did clk. The sources
+of those units have changed since in comments at most. The rows of dhk_rng and its four
+parts ran later, on the keystream steering of dhk_rng, which the dhk_top row predates.
+The rows of dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are older and on
+the SDC before that. Before placement every clock is ideal, and all three versions of the
+SDC, the current one with its register reference pin included, give the same port and
+register timing.
 
 ==================  =======  ==========  ===========  ==========  ================================
 Block               Cells    Area (um2)  Setup WNS    Hold WNS    Worst setup path
@@ -476,7 +477,8 @@ dhk_poly_engine     16,457   3,865       467.7        -17.8       i_ctl into but
 dhk_mkeccak         87,013   12,257      1,128.4      30.2        cmd_r into o_pub_req (port)
 dhk_mkeccak_share   20,515   2,647       1,012.5      30.6        i_absorb_lane into the state
                                                                   register
-dhk_keyslot         33,396   14,223      306.2        -0.7        i_res through dhk_ref_arith
+dhk_keyslot         33,077   14,213      91.5         0.1         i_res_dry into the dhk_ref_arith
+                                                                  output of the secret refresh
 dhk_dma             18,035   3,602       224.6        -0.5        i_comp_req_valid to
                                                                   o_comp_req_ready (feedthrough)
 dhk_rng             93,427   11,196      112.9        30.2        i_alloc through the chunk
@@ -489,9 +491,9 @@ dhk_rng_cbd         29,918   3,589       209.0        30.5        i_draw to o_un
                                                                   (feedthrough)
 dhk_host            8,938    1,224       422.8        25.8        i_seq_dma_en to o_dma_clk_en
                                                                   (feedthrough)
-dhk_seq             4,564    570         56.7         24.4        i_dma_status to o_job_done
+dhk_seq             4,632    585         18.0         24.2        i_dma_status to o_job_done
                                                                   (feedthrough)
-dhk_xof             26,943   4,224       1,090.5      1.5         i_cmd_valid into the rate register
+dhk_xof             26,141   4,135       1,081.9      1.8         i_cmd_valid into the rate register
 dhk_cbd             21,180   2,942       314.2        30.2        i_res_underflow into the refresh
                                                                   of the second B2A multiply
 dhk_pams            18,324   2,990       535.7        30.2        i_code into the interval bound
@@ -511,6 +513,23 @@ flags (see the unit notes), so no cycle moved. The worst path still starts at i_
 (the dhk_pams flag) and ends in the residue buffer, and the worst Trivium path has
 579.4 ps. make synth printed these figures on the current sources and took 26 minutes
 on a machine with a load of about 25, with a peak of 0.8 GB.
+
+The three units whose sources changed after commit 8546086 ran again on commit 69e68cb,
+one after another beside the dhk_top synthesis and two layouts (make synth with
+ORFS_CORES=1). They took 153 s (dhk_keyslot), 111 s (dhk_seq) and 204 s (dhk_xof) with a
+peak of at most 0.5 GB, and each printed SYNTH REPORT PASS.
+
+* dhk_keyslot now has 33,077 cells against 33,396. Its worst path starts at the dry flag
+  i_res_dry that the dry-draw handling added, and ends in the output register of the
+  dhk_ref_arith refresh of the secret pass with +91.5 ps, where the worst path before was
+  i_res with +306.2 ps. The port budget lets the flag arrive at 1,000 ps, but in dhk_top
+  it comes from underflow_r of dhk_rng, so the path is short there. The gadget check found
+  one dhk_ref_arith, one dhk_keyslot_ref_bool and six dhk_share_gate in both views.
+* dhk_seq has 4,632 cells against 4,564 and 485 registers, with the residue draw windows in
+  its microcode. Its worst path is still the feedthrough from i_dma_status to o_job_done,
+  now with +18.0 ps of the 500 ps that a path from port to port gets (+56.7 ps before).
+* dhk_xof has 26,141 cells against 26,943 with the XOF limit flag, and its worst path and
+  slack hardly moved.
 
 The four parts of dhk_rng were synthesized with FILELIST=dhk_rng. dhk_rng_consumer ran
 on the current sources. dhk_trivium, dhk_rng_residue and dhk_rng_cbd ran on the sources
@@ -563,7 +582,7 @@ Two output ports and the scan-enable pins of the ten clock gates are unconstrain
 o_axi_bready and o_axi_rready follow i_rst_n, whose paths the synthesis timing cuts, and
 the scan enables are tied off.
 
-The worst hold slack at the fast corner of dhk_top (1.6 ps) and of dhk_xof (1.5 ps) is on
+The worst hold slack at the fast corner of dhk_top (1.6 ps) and of dhk_xof (1.8 ps) is on
 the address pins of the fakeregfile macros in the XOF output buffer, which need 50 ps of
 hold. The negative hold slack of dhk_poly_engine is on the read address of its bank RAMs,
 which comes straight from an input port in that build. In dhk_poly the address comes from
@@ -633,13 +652,12 @@ has anything to look at:
 dhk_poly has no random input, so check A has nothing to check and fails. Checks B, C and
 D passed on it, with 36 output share bits and 24 source bits in each share.
 
-Every unit row was run on the netlist of make synth from the sources of commit 8546086,
-the same netlist as the unit's row in the synthesis table. dhk_pams, dhk_decode, dhk_cbd,
-dhk_rng and dhk_xof had been checked before on a Yosys synthesis only. On these netlists
-the check took between 6 s (dhk_seq) and 80 s (dhk_mkeccak) with a peak of at most
-0.9 GB (dhk_rng). dhk_keyslot passed with 900 output share bits and 344 source bits in
-each share, and dhk_mkeccak with 1,728 output share bits and 456 source bits in each
-share.
+Every unit row was run on the netlist of make synth of the unit's row in the synthesis
+table, so the rows of dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit
+69e68cb and the others from commit 8546086. On these netlists the check took between 6 s
+(dhk_seq) and 80 s (dhk_mkeccak) with a peak of at most 0.9 GB (dhk_rng). dhk_keyslot
+passed with 900 output share bits and 344 source bits in each share, as on commit
+8546086, and dhk_mkeccak with 1,728 output share bits and 456 source bits in each share.
 
 We confirmed on four copies of an earlier dhk_top netlist that each check still fails,
 one fault a copy, written by syn/netlist_faults.py and checked with make netlist-check
@@ -916,11 +934,12 @@ dhk_top           1_2_yosys.v   961 of 1,090 (37 outputs), 129    pass
 ================  ============  ================================  ==========================
 
 Every unit row ran on the netlist of make synth in the same build as the unit's row in the
-synthesis table, from the sources of commit 8546086, so make gate-reset found the
-netlist up to date and did not synthesize again. These runs took between 4 s (dhk_seq)
-and 45 s (dhk_mkeccak) with a peak of at most 1.0 GB (dhk_rng). In every block, every
-valid is known from the last reset cycle on, and so is every other output outside the
-pair table.
+synthesis table, so make gate-reset found the netlist up to date and did not synthesize
+again. The rows of dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit
+69e68cb and gave the same figures as on commit 8546086, from which the other unit rows
+are. These runs took between 4 s (dhk_seq) and 45 s (dhk_mkeccak) with a peak of at most
+1.0 GB (dhk_rng). In every block, every valid is known from the last reset cycle on, and
+so is every other output outside the pair table.
 
 The held bits of dhk_host are o_job (121 bits) and the tag, slot and opcode fields of
 o_comp_req_data (22 bits), which are read from the job queue entries (queue_job_r). The
