@@ -44,13 +44,13 @@ Targets and measurements
   ``dhk_top`` only. The physical notes give every figure.
 * make gate-top runs the netlist without delays and runs ``top_gate`` only. It
   was not run on a routed netlist.
-* make synth, make netlist-check and make gate-reset of ``dhk_top``, and make
-  gate-top, ran on the sources of commit 8546086, so the residue draw windows
-  of ``dhk_seq``, the dry-draw handling of ``dhk_keyslot``, the XOF limit flag
-  of ``dhk_xof`` and the keystream steering of ``dhk_rng`` are not in the
-  ``dhk_top`` netlist. The units ``dhk_keyslot``, ``dhk_seq`` and ``dhk_xof``
-  ran again on commit 69e68cb, and ``dhk_rng`` and its parts after the
-  keystream steering. The other units ran on commit 8546086, and their sources
+* make synth of ``dhk_top``, ``dhk_keyslot``, ``dhk_seq`` and ``dhk_xof``,
+  and make netlist-check and make gate-reset of the three units, ran on the
+  sources of commit 69e68cb, and ``dhk_rng`` and its parts after the keystream
+  steering. make netlist-check and make gate-reset of ``dhk_top``, and make
+  gate-top, ran on the netlist of commit 8546086, which lacks the residue draw
+  windows of ``dhk_seq``, the dry-draw handling of ``dhk_keyslot``, the XOF
+  limit flag of ``dhk_xof`` and the keystream steering of ``dhk_rng``. The other units ran on commit 8546086, and their sources
   have changed since in comments at most. The synthesis figures of the layout
   parts ``dhk_poly_engine`` and ``dhk_mkeccak_share`` are from older sources.
 * ``.ci/run`` took 62 minutes against the half-hour target, on this machine

@@ -454,14 +454,14 @@ Results
 
 Synthesis (make synth DESIGN=<top>). Setup slack is at the slow corner (WC) and hold
 slack at the fast corner (BC), both before placement, with ideal clocks and no wire load.
-Each figure comes from the sources of its own run. The rows of dhk_keyslot, dhk_seq and
-dhk_xof were synthesized on the sources of commit 69e68cb with the current SDC. The rows
-of dhk_top and of the other units ran on the sources of commit 8546086, whose SDC timed
-the ports against a virtual clock that carried 120 ps of latency, as did clk. The sources
-of those units have changed since in comments at most. The rows of dhk_rng and its four
-parts ran later, on the keystream steering of dhk_rng, which the dhk_top row predates.
-The rows of dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are older and on
-the SDC before that. Before placement every clock is ideal, and all three versions of the
+Each figure comes from the sources of its own run. The rows of dhk_top, dhk_keyslot,
+dhk_seq and dhk_xof were synthesized on the sources of commit 69e68cb with the current
+SDC. The rows of dhk_rng and its four parts ran shortly before, on the keystream steering
+of dhk_rng, and their files have not changed since. The other unit rows ran on the
+sources of commit 8546086, whose SDC timed the ports against a virtual clock that carried
+120 ps of latency, as did clk. The sources of those units have changed since in comments
+at most. The rows of dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are
+older and on the SDC before that. Before placement every clock is ideal, and all three versions of the
 SDC, the current one with its register reference pin included, give the same port and
 register timing.
 
@@ -469,7 +469,7 @@ register timing.
 Block               Cells    Area (um2)  Setup WNS    Hold WNS    Worst setup path
                                          (ps)         BC (ps)
 ==================  =======  ==========  ===========  ==========  ================================
-dhk_top             402,207  70,388      339.6        1.6         Trivium state of dhk_rng into
+dhk_top             389,212  69,194      538.7        1.6         Trivium state of dhk_rng into
                                                                   its residue buffer
 dhk_poly            53,335   12,059      652.4        4.2         i_cmd_valid into the control word
                                                                   u_ctrl.o_ctl
@@ -544,39 +544,45 @@ change, dhk_rng_consumer took 45,716 cells with shifters on its four offsets (th
 of the module), with +878.4 ps from i_offset_keyslot.
 
 The whole engine meets 400 MHz before placement with no negative setup path, so no
-pipeline stage was added for it. It holds 48,957 registers, every one reached by the
+pipeline stage was added for it. It holds 48,961 registers, every one reached by the
 clock, and 46 macros (26 fakeregfile_64x64, 18 fakeram7_256x32, one fakeram7_2048x39 and
 one fakeram_256x128). Its setup TNS is zero, its hold WNS at the slow corner is 33.8 ps,
-and its setup WNS at the fast corner is 1,084.4 ps. make synth printed all of these
-figures itself on the sources of commit 8546086. It took 36 minutes on a shared machine
-with a load of 18 to 30 on 8 cores, 32 of them in Yosys, with a peak of 2.2 GB. The
-gadget check passed with 281 dhk_hpc2_and, one dhk_ref_arith, six dhk_mul_arith, one
-dhk_keyslot_ref_bool and 12 dhk_share_gate instances in both views, and all nine share
-gates of the three unmask points in the netlist. An earlier synthesis of older sources,
-at a higher load, took 118 minutes.
+and its setup WNS at the fast corner is 1,124.0 ps. make synth printed all of these
+figures itself on the sources of commit 69e68cb. It took 38 minutes with ORFS_CORES=2 on
+a shared machine with a load of 8 to 25 on 8 cores and two layouts beside it, 35 of them
+in Yosys, with a peak of 2.2 GB. The gadget check passed with 281 dhk_hpc2_and, one
+dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12 dhk_share_gate
+instances in both views, and all nine share gates of the three unmask points in the
+netlist.
+
+On commit 8546086 the engine took 402,207 cells, 70,388 um2 and 48,957 registers, with
++339.6 ps on the same Trivium path. Inside dhk_top the worst path of u_rng keeps
+538.7 ps. The worst path of dhk_rng alone (+112.9 ps) starts at i_alloc, which the port
+budget places at 1,000 ps. The run on commit 8546086 took 36 minutes, and an earlier
+synthesis of older sources, at a higher load, 118 minutes.
 
 Worst setup slack of each unit inside dhk_top at the slow corner:
 
 ===============  ===========  =========  ==========================================================
 Unit             Slack (ps)   Endpoints  Worst path
 ===============  ===========  =========  ==========================================================
-u_rng            339.6        6,037      Trivium state into the residue buffer
-u_dma            629.9        1,988      i_axi_arready into the read burst address
-u_host           716.3        1,366      AXI-Lite write address into the owed abort flag
-u_poly           721.8        6,071      unmask enable into the unmasked coefficient
-u_cbd            758.8        2,732      offset into the total
+u_rng            538.7        6,037      Trivium state into the residue buffer
+u_host           702.9        1,366      AXI-Lite write address into the owed abort flag
+u_poly           798.9        6,071      unmask enable into the unmasked coefficient
 port             805.9        1,038      write order of dhk_dma to o_axi_wdata
-u_keyslot        852.1        6,503      refresh step into the dhk_ref_arith output
-u_pams           1,041.5      3,688      delayed lane input into the high product
-u_decode         1,073.0      3,196      delayed lane input into the high product
-u_seq            1,097.5      486        busy chain into the RNG command
-u_xof            1,348.7      3,336      sample candidate into the sample count
-u_mkeccak        1,562.8      12,278     block register into the round constant
+u_cbd            822.5        2,732      offset into the total
+u_keyslot        829.1        6,507      refresh step into the dhk_ref_arith output
+u_dma            860.8        1,988      i_axi_arready into the read burst address
+u_pams           1,059.2      3,688      delayed lane input into the high product
+u_decode         1,144.3      3,196      delayed lane input into the high product
+u_seq            1,201.9      486        busy chain into the keyslot command
+u_xof            1,401.3      3,336      sample candidate into the write address
+u_mkeccak        1,558.0      12,278     block register into the round constant
 ===============  ===========  =========  ==========================================================
 
 Every other endpoint (the clock-gate enables, the synchronizer and the glue modules of
 dhk_top) has more than 1,250 ps of slack. The least is the enable of the dhk_dma clock
-gate with 1,256.9 ps, from the completion count of dhk_host.
+gate with 1,289.3 ps, from the retire pointer of dhk_host.
 
 Two output ports and the scan-enable pins of the ten clock gates are unconstrained.
 o_axi_bready and o_axi_rready follow i_rst_n, whose paths the synthesis timing cuts, and
@@ -594,8 +600,7 @@ one reached by the clock. Its gadget check found 200 dhk_hpc2_and and three
 dhk_share_gate in both views and the three share gates of the rho unmask point in the
 netlist. Inside the block the worst path is i_pub_valid into the state of share 0
 (1,128.6 ps). Its first synthesis took 37 minutes on a machine with a load of about 30.
-The run on commit 8546086 gave the same figures in 5.4 minutes with a peak of 0.7 GB, and
-the dhk_top row now includes the share domains.
+The run on commit 8546086 gave the same figures in 5.4 minutes with a peak of 0.7 GB.
 
 Netlist check (make netlist-check DESIGN=<top>):
 

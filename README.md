@@ -117,7 +117,7 @@ blocks have not finished a layout on the current sources (see the known issues).
 
 ## Measured results
 
-Each figure names the make target whose run produced it. The figures of `make synth`, `make netlist-check`, `make gate-reset` and `make gate-top` come from the sources of commit 8546086, except those of `dhk_keyslot`, `dhk_seq` and `dhk_xof` (commit 69e68cb), `dhk_rng` and the two layout parts (physical notes). Test figures come from
+Each figure names the make target whose run produced it. The figures of `make synth` of `dhk_top`, `dhk_keyslot`, `dhk_seq` and `dhk_xof`, and of `make netlist-check` and `make gate-reset` of these three units, come from the sources of commit 69e68cb. The other figures of `make synth`, `make netlist-check`, `make gate-reset` and `make gate-top` come from the sources of commit 8546086, except those of `dhk_rng` and the two layout parts (physical notes). Test figures come from
 the fixed seeds in `dv/tests/cases/seeds.txt`, with the memory model at 100
 cycles of latency.
 
@@ -156,9 +156,9 @@ cycles of latency.
 | all proofs of `make formal` | proved | 33 of 33 proved (every task and lemma) | `make formal` |
 | mutants of 30 drawn | at most 2 waived | 27 killed (M24 proved equivalent by eqy), 2 waived as equivalent (M17, M18), 0 survived, 0 unusable; deliberate test bugs 8 of 8 caught | `make mutants` (in `.ci/run`) |
 | `.ci/run` on eight cores | 30 minutes | not met: 62 minutes (3,729 s) on this machine, with two layouts in detailed routing beside it at low priority; the tests and coverage took about 29 minutes, lint, elaboration and the proofs about 16, and the mutant stage was the long pole (20,917 CPU-s, 18,283 of them verilating and building the unit simulators of the mutant rows) | `.ci/run` |
-| setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +339.6 ps (sources before the keystream steering of `dhk_rng`); `dhk_rng` alone +112.9 ps | `make synth DESIGN=<block>` |
+| setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +538.7 ps; `dhk_rng` alone +112.9 ps | `make synth DESIGN=<block>` |
 | hold slack at the fast corner, before placement | | `dhk_top` +1.6 ps | `make synth DESIGN=dhk_top` |
-| whole engine, cells, area and macros | | 402,207 cells, 70,388 µm², 46 macros | `make synth DESIGN=dhk_top` |
+| whole engine, cells, area and macros | | 389,212 cells, 69,194 µm², 46 macros | `make synth DESIGN=dhk_top` |
 | gadget instances kept through synthesis | equal to the RTL | equal (281 HPC2 AND, 1 arithmetic refresh, 6 arithmetic multiply, 1 Boolean refresh, 12 share gates) | `make synth DESIGN=dhk_top` |
 | netlist query on `dhk_top`: random-bit fan-out (A), output-share cones (B), share cones of every cell (C), gadget count (D) | pass | pass (1,159 random bits, 289 gadgets, 9 unmask gates) | `make netlist-check DESIGN=dhk_top` |
 | netlist query per unit | pass | pass on `dhk_keyslot`, `dhk_cbd`, `dhk_mkeccak`, `dhk_decode`, `dhk_pams`; `dhk_poly` passes B to D; `dhk_rng`, `dhk_xof`, `dhk_seq`, `dhk_host` and `dhk_dma` have nothing to check (listed) | `make netlist-check` |
