@@ -44,11 +44,10 @@ Targets and measurements
   ``dhk_top`` only. The physical notes give every figure.
 * make gate-top runs the netlist without delays and runs ``top_gate`` only. It
   was not run on a routed netlist.
-* make synth of ``dhk_top``, ``dhk_keyslot``, ``dhk_seq`` and ``dhk_xof``,
-  and make netlist-check and make gate-reset of the three units, ran on the
-  sources of commit 69e68cb, and ``dhk_rng`` and its parts after the keystream
-  steering. make netlist-check and make gate-reset of ``dhk_top``, and make
-  gate-top, ran on the netlist of commit 8546086, which lacks the residue draw
+* make synth, make netlist-check and make gate-reset of ``dhk_top``,
+  ``dhk_keyslot``, ``dhk_seq`` and ``dhk_xof`` ran on the sources of commit
+  69e68cb, and ``dhk_rng`` and its parts after the keystream steering. make
+  gate-top ran on the netlist of commit 8546086, which lacks the residue draw
   windows of ``dhk_seq``, the dry-draw handling of ``dhk_keyslot``, the XOF
   limit flag of ``dhk_xof`` and the keystream steering of ``dhk_rng``. The other units ran on commit 8546086, and their sources
   have changed since in comments at most. The synthesis figures of the layout

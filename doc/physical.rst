@@ -622,16 +622,18 @@ dhk_dma           make synth        0             0        0             fail, n
 ================  ================  ============  =======  ============  ==========================
 
 The dhk_top row is the netlist of the make synth run in the synthesis table above, from
-the sources of commit 8546086 (make netlist-check DESIGN=dhk_top CHECK_NETLIST=<that
-netlist>). All four checks passed on it. Its 1,159 random bits are the consumer
+the sources of commit 69e68cb (make netlist-check DESIGN=dhk_top). All four checks passed
+on it. Its 1,159 random bits are the consumer
 registers of u_rng, and each is driven by one register inside u_rng and reaches one pin
 of one gadget. Checks B and C traced 768 output share bits and the outputs of the 289
-gadgets, with 131,941 to 132,688 cells in the input cone of each output share and 58,349
-to 58,959 cells in the forward cone of each share. Share 2 has 361 source bits against
+gadgets, with 124,351 to 125,106 cells in the input cone of each output share and 58,545
+to 59,105 cells in the forward cone of each share. Share 2 has 361 source bits against
 397 for shares 0 and 1, because the first multiply of each of the three B2A converters
 in dhk_cbd has a two-share output. The elaborated RTL and the netlist both hold 281
 dhk_hpc2_and, one dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12
-dhk_share_gate instances. The whole check took 302 s with a peak of 3.6 GB.
+dhk_share_gate instances. The whole check took 124 s with a peak of 3.5 GB. On the
+netlist of commit 8546086 it gave the same verdicts and counts, with 131,941 to 132,688
+cells in the input cones, in 302 s.
 
 dhk_pams passed with 117 random bits on i_rand, 768 output share bits on o_key and 563
 source bits in each share (i_coef, i_key_prime, i_key_bar and the 39 gadget outputs).
@@ -960,11 +962,11 @@ low from the last reset cycle on. With i_rst_n held high from the start
 (GATE_RESET_CYCLES=0) the same netlist fails on all ten outputs, o_key_low and o_key_high
 among them, because o_done is unknown too.
 
-The dhk_top row ran on the netlist of the synthesis table (make gate-reset DESIGN=dhk_top
-GATE_NETLIST=<that netlist>). Every valid and every control output of dhk_top is known
-from the last reset cycle on. The held bits are o_axi_wdata (128 bits) and o_axi_wlast,
-both unknown in all nine cycles while o_axi_wvalid was low. The target took 146 s with a
-peak of 4.2 GB.
+The dhk_top row ran on the netlist of the synthesis table, from the sources of commit
+69e68cb (make gate-reset DESIGN=dhk_top). Every valid and every control output of dhk_top
+is known from the last reset cycle on. The held bits are o_axi_wdata (128 bits) and
+o_axi_wlast, both unknown in all nine cycles while o_axi_wvalid was low. The target took
+77 s with a peak of 4.1 GB. The netlist of commit 8546086 gave the same figures.
 
 Not run
 -------

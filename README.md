@@ -117,7 +117,7 @@ blocks have not finished a layout on the current sources (see the known issues).
 
 ## Measured results
 
-Each figure names the make target whose run produced it. The figures of `make synth` of `dhk_top`, `dhk_keyslot`, `dhk_seq` and `dhk_xof`, and of `make netlist-check` and `make gate-reset` of these three units, come from the sources of commit 69e68cb. The other figures of `make synth`, `make netlist-check`, `make gate-reset` and `make gate-top` come from the sources of commit 8546086, except those of `dhk_rng` and the two layout parts (physical notes). Test figures come from
+Each figure names the make target whose run produced it. The figures of `make synth`, `make netlist-check` and `make gate-reset` of `dhk_top`, `dhk_keyslot`, `dhk_seq` and `dhk_xof` come from the sources of commit 69e68cb. The other figures of these targets and those of `make gate-top` come from the sources of commit 8546086, except those of `dhk_rng` and the two layout parts (physical notes). Test figures come from
 the fixed seeds in `dv/tests/cases/seeds.txt`, with the memory model at 100
 cycles of latency.
 
