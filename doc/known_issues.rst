@@ -45,13 +45,11 @@ Targets and measurements
 * make gate-top runs the netlist without delays and runs ``top_gate`` only. It
   was not run on a routed netlist.
 * make synth, make netlist-check and make gate-reset of ``dhk_top``,
-  ``dhk_keyslot``, ``dhk_seq`` and ``dhk_xof`` ran on the sources of commit
-  69e68cb, and ``dhk_rng`` and its parts after the keystream steering. make
-  gate-top ran on the netlist of commit 8546086, which lacks the residue draw
-  windows of ``dhk_seq``, the dry-draw handling of ``dhk_keyslot``, the XOF
-  limit flag of ``dhk_xof`` and the keystream steering of ``dhk_rng``. The other units ran on commit 8546086, and their sources
-  have changed since in comments at most. The synthesis figures of the layout
-  parts ``dhk_poly_engine`` and ``dhk_mkeccak_share`` are from older sources.
+  ``dhk_keyslot``, ``dhk_seq`` and ``dhk_xof``, and make gate-top, ran on the
+  sources of commit 69e68cb. ``dhk_rng`` and its parts ran after the keystream
+  steering. The other units ran on commit 8546086, and their sources have
+  changed since in comments at most. The synthesis figures of the layout parts
+  ``dhk_poly_engine`` and ``dhk_mkeccak_share`` are from older sources.
 * ``.ci/run`` took 62 minutes against the half-hour target, on this machine
   with two layouts beside it at low priority. The mutant stage is the long
   pole: its unit rows spend most of their 20,917 CPU seconds building their

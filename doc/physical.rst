@@ -334,33 +334,39 @@ two settings matter:
   the compile took 734 s and top_gate ran in 56 s, so the target compiles at -O0.
 
 Results of make gate-top. Times are wall-clock times on a shared machine with a load of
-20 to 35 on its 8 cores, so they can differ by a factor of two between runs.
+18 to 35 on its 8 cores, so they can differ by a factor of two between runs.
 
-=======================  =========================  =========================
-Figure                   Netlist of make synth      Earlier netlist
-=======================  =========================  =========================
-Cells of the netlist     402,207                    399,434
-Generic cells            981,302                    977,772
-Flatten (Yosys)          355 s, 5.1 GB              346 s, 5.0 GB
-Build (Verilator, C++)   957 s, 5.2 GB              about 600 s and 734 s
-Run of top_gate          13.4 s, 28 MB              55.6 s, 28 MB
-Checks                   694, all passed            694, all passed
-K against the model      equal                      equal
-Cycles                   13,786, of which 9,953     13,786, of which 9,953
-                         from the DECAPS doorbell   from the DECAPS doorbell
-                         to the interrupt           to the interrupt
-=======================  =========================  =========================
+=======================  ======================  ======================  ======================
+Figure                   Commit 69e68cb          Commit 8546086          Earlier netlist
+=======================  ======================  ======================  ======================
+Cells of the netlist     389,212                 402,207                 399,434
+Generic cells            946,641                 981,302                 977,772
+Flatten (Yosys)          196 s, 5.0 GB           355 s, 5.1 GB           346 s, 5.0 GB
+Build (Verilator, C++)   809 s, 5.0 GB           957 s, 5.2 GB           about 600 s and 734 s
+Run of top_gate          6.0 s, 27 MB            13.4 s, 28 MB           55.6 s, 28 MB
+Checks                   694, all passed         694, all passed         694, all passed
+K against the model      equal                   equal                   equal
+Cycles                   13,786, of which 9,953  13,786, of which 9,953  13,786, of which 9,953
+                         from the DECAPS         from the DECAPS         from the DECAPS
+                         doorbell to the         doorbell to the         doorbell to the
+                         interrupt               interrupt               interrupt
+=======================  ======================  ======================  ======================
 
-The netlist of make synth is the one of the dhk_top row of the synthesis table, from the
-sources of commit 8546086, and was passed with GATE_TOP_NETLIST. Its flat form has
-467,101 AND, 243,578 OR, 221,656 NOT and 48,911 flop cells besides the ten clock gates
-and the 46 macros. make gate-top took 22 minutes from start to verdict: 6 in Yosys, 9 in
-Verilator (130 s of elaboration and 356 s of conversion among them) and 7 in the C++
-compile. The netlist of make synth before it had 396,713 cells and passed top_gate with
-the same checks and cycle counts. Its sources predate the keyslot stop, the busy cycle of
-the K unmask, the key policy of dhk_keyslot, the order of an abort and a soft reset in
-dhk_host, the packed residue buffers of dhk_rng, the ring request change of dhk_dma and
-the share domains of dhk_mkeccak.
+The netlist of commit 69e68cb is the one of the dhk_top row of the synthesis table, and
+make gate-top found its synthesis up to date. Its flat form has 450,438 AND, 237,451 OR,
+209,781 NOT and 48,915 flop cells besides the ten clock gates and the 46 macros. make
+gate-top took 17 minutes from start to verdict with a peak of 5.0 GB: 3 in Yosys, and
+807 s in Verilator, of which 69 s went to elaboration, 339 s to conversion and 371 s to
+the C++ compile. top_gate then ran in 6 s.
+
+The netlist of commit 8546086 was passed with GATE_TOP_NETLIST. Its flat form has 467,101
+AND, 243,578 OR, 221,656 NOT and 48,911 flop cells, and make gate-top took 22 minutes on
+it: 6 in Yosys, 9 in Verilator (130 s of elaboration and 356 s of conversion among them)
+and 7 in the C++ compile. The netlist of make synth before it had 396,713 cells and
+passed top_gate with the same checks and cycle counts. Its sources predate the keyslot
+stop, the busy cycle of the K unmask, the key policy of dhk_keyslot, the order of an abort
+and a soft reset in dhk_host, the packed residue buffers of dhk_rng, the ring request
+change of dhk_dma and the share domains of dhk_mkeccak.
 
 The earlier netlist is older still, from sources before the lane gadgets were gated. Its
 build ran in two parts, Verilator in about ten minutes and then the compile at -O0 in
@@ -456,8 +462,8 @@ Synthesis (make synth DESIGN=<top>). Setup slack is at the slow corner (WC) and 
 slack at the fast corner (BC), both before placement, with ideal clocks and no wire load.
 Each figure comes from the sources of its own run. The rows of dhk_top, dhk_keyslot,
 dhk_seq and dhk_xof were synthesized on the sources of commit 69e68cb with the current
-SDC. The rows of dhk_rng and its four parts ran shortly before, on the keystream steering
-of dhk_rng, and their files have not changed since. The other unit rows ran on the
+SDC. The rows of dhk_rng and its four parts ran after the keystream steering of dhk_rng,
+on the sources that the text below the table gives. The other unit rows ran on the
 sources of commit 8546086, whose SDC timed the ports against a virtual clock that carried
 120 ps of latency, as did clk. The sources of those units have changed since in comments
 at most. The rows of dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are
@@ -978,7 +984,7 @@ Not run
   and dhk_rng_cbd were not started, because the machine could not run them beside the
   rest of the work in the time available. dhk_host and dhk_seq were not laid out again on
   the current sources and SDC.
-* make synth of dhk_poly_engine and dhk_mkeccak_share on that commit.
+* make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
 * make gate-reset of the routed netlist of any block.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
   netlist.

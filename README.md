@@ -117,7 +117,7 @@ blocks have not finished a layout on the current sources (see the known issues).
 
 ## Measured results
 
-Each figure names the make target whose run produced it. The figures of `make synth`, `make netlist-check` and `make gate-reset` of `dhk_top`, `dhk_keyslot`, `dhk_seq` and `dhk_xof` come from the sources of commit 69e68cb. The other figures of these targets and those of `make gate-top` come from the sources of commit 8546086, except those of `dhk_rng` and the two layout parts (physical notes). Test figures come from
+Each figure names the make target whose run produced it. The figures of `make synth`, `make netlist-check` and `make gate-reset` of `dhk_top`, `dhk_keyslot`, `dhk_seq` and `dhk_xof`, and those of `make gate-top`, come from the sources of commit 69e68cb. The other units ran on commit 8546086 and have changed since in comments at most, except `dhk_rng` and the two layout parts (physical notes). Test figures come from
 the fixed seeds in `dv/tests/cases/seeds.txt`, with the memory model at 100
 cycles of latency.
 
@@ -168,7 +168,7 @@ cycles of latency.
 | layout of `dhk_decode`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +776.3 and +1,127.4 ps, hold +37.2 and +22.5 ps | `make pnr DESIGN=dhk_decode` |
 | layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_dma` (+95.3 ps setup, +29.5 ps hold after global routing) and `dhk_trivium` (+196.0 ps, +34.5 ps) in detailed routing; `dhk_cbd`, `dhk_xof`, `dhk_keyslot`, `dhk_poly_engine`, `dhk_mkeccak_share`, `dhk_rng_consumer`, `dhk_rng_residue` and `dhk_rng_cbd` not laid out on the current sources and SDC (physical notes) | `make pnr` |
 | control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` | `make gate-reset` |
-| top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 22 minutes to build and run | `make gate-top` |
+| top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 17 minutes to build and run | `make gate-top` |
 
 Probing security was not measured. It rests on HPC2 PINI composition, the
 fresh-draw rule asserted at every gadget, and the structural netlist check
