@@ -467,9 +467,9 @@ on the sources that the text below the table gives. The other unit rows ran on t
 sources of commit 8546086, whose SDC timed the ports against a virtual clock that carried
 120 ps of latency, as did clk. The sources of those units have changed since in comments
 at most. The rows of dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are
-older and on the SDC before that. Before placement every clock is ideal, and all three versions of the
-SDC, the current one with its register reference pin included, give the same port and
-register timing.
+older and on the SDC before that. Before placement every clock is ideal, and all three
+versions of the SDC, the current one with its register reference pin included, give the
+same port and register timing.
 
 ==================  =======  ==========  ===========  ==========  ================================
 Block               Cells    Area (um2)  Setup WNS    Hold WNS    Worst setup path
@@ -529,13 +529,15 @@ peak of at most 0.5 GB, and each printed SYNTH REPORT PASS.
   i_res_dry that the dry-draw handling added, and ends in the output register of the
   dhk_ref_arith refresh of the secret pass with +91.5 ps, where the worst path before was
   i_res with +306.2 ps. The port budget lets the flag arrive at 1,000 ps, but in dhk_top
-  it comes from underflow_r of dhk_rng, so the path is short there. The gadget check found
-  one dhk_ref_arith, one dhk_keyslot_ref_bool and six dhk_share_gate in both views.
-* dhk_seq has 4,632 cells against 4,564 and 485 registers, with the residue draw windows in
-  its microcode. Its worst path is still the feedthrough from i_dma_status to o_job_done,
-  now with +18.0 ps of the 500 ps that a path from port to port gets (+56.7 ps before).
-* dhk_xof has 26,141 cells against 26,943 with the XOF limit flag, and its worst path and
-  slack hardly moved.
+  it comes from the register underflow_r of dhk_rng, and the worst path of u_keyslot
+  there starts at the refresh step instead (table below). The gadget check found one
+  dhk_ref_arith, one dhk_keyslot_ref_bool and six dhk_share_gate in both views.
+* dhk_seq, with the residue draw windows in its microcode, has 4,632 cells against 4,564
+  and holds 485 registers. Its worst path is still the feedthrough from i_dma_status to
+  o_job_done, now with +18.0 ps of the 500 ps that a path from port to port gets
+  (+56.7 ps before).
+* dhk_xof, with the XOF limit flag, has 26,141 cells against 26,943. Its worst path is
+  unchanged, with +1,081.9 ps against +1,090.5 ps before.
 
 The four parts of dhk_rng were synthesized with FILELIST=dhk_rng. dhk_rng_consumer ran
 on the current sources. dhk_trivium, dhk_rng_residue and dhk_rng_cbd ran on the sources
@@ -562,9 +564,9 @@ instances in both views, and all nine share gates of the three unmask points in 
 netlist.
 
 On commit 8546086 the engine took 402,207 cells, 70,388 um2 and 48,957 registers, with
-+339.6 ps on the same Trivium path. Inside dhk_top the worst path of u_rng keeps
-538.7 ps. The worst path of dhk_rng alone (+112.9 ps) starts at i_alloc, which the port
-budget places at 1,000 ps. The run on commit 8546086 took 36 minutes, and an earlier
++339.6 ps on the same Trivium path. The worst path of dhk_rng alone (+112.9 ps) starts
+at i_alloc, which the port budget places at 1,000 ps, and inside dhk_top no path of u_rng
+has less than 538.7 ps. The run on commit 8546086 took 36 minutes, and an earlier
 synthesis of older sources, at a higher load, 118 minutes.
 
 Worst setup slack of each unit inside dhk_top at the slow corner:
