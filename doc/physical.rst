@@ -334,33 +334,39 @@ two settings matter:
   the compile took 734 s and top_gate ran in 56 s, so the target compiles at -O0.
 
 Results of make gate-top. Times are wall-clock times on a shared machine with a load of
-20 to 35 on its 8 cores, so they can differ by a factor of two between runs.
+18 to 35 on its 8 cores, so they can differ by a factor of two between runs.
 
-=======================  =========================  =========================
-Figure                   Netlist of make synth      Earlier netlist
-=======================  =========================  =========================
-Cells of the netlist     402,207                    399,434
-Generic cells            981,302                    977,772
-Flatten (Yosys)          355 s, 5.1 GB              346 s, 5.0 GB
-Build (Verilator, C++)   957 s, 5.2 GB              about 600 s and 734 s
-Run of top_gate          13.4 s, 28 MB              55.6 s, 28 MB
-Checks                   694, all passed            694, all passed
-K against the model      equal                      equal
-Cycles                   13,786, of which 9,953     13,786, of which 9,953
-                         from the DECAPS doorbell   from the DECAPS doorbell
-                         to the interrupt           to the interrupt
-=======================  =========================  =========================
+=======================  ======================  ======================  ======================
+Figure                   Commit 69e68cb          Commit 8546086          Earlier netlist
+=======================  ======================  ======================  ======================
+Cells of the netlist     389,212                 402,207                 399,434
+Generic cells            946,641                 981,302                 977,772
+Flatten (Yosys)          196 s, 5.0 GB           355 s, 5.1 GB           346 s, 5.0 GB
+Build (Verilator, C++)   809 s, 5.0 GB           957 s, 5.2 GB           about 600 s and 734 s
+Run of top_gate          6.0 s, 27 MB            13.4 s, 28 MB           55.6 s, 28 MB
+Checks                   694, all passed         694, all passed         694, all passed
+K against the model      equal                   equal                   equal
+Cycles                   13,786, of which 9,953  13,786, of which 9,953  13,786, of which 9,953
+                         from the DECAPS         from the DECAPS         from the DECAPS
+                         doorbell to the         doorbell to the         doorbell to the
+                         interrupt               interrupt               interrupt
+=======================  ======================  ======================  ======================
 
-The netlist of make synth is the one of the dhk_top row of the synthesis table, from the
-sources of commit 8546086, and was passed with GATE_TOP_NETLIST. Its flat form has
-467,101 AND, 243,578 OR, 221,656 NOT and 48,911 flop cells besides the ten clock gates
-and the 46 macros. make gate-top took 22 minutes from start to verdict: 6 in Yosys, 9 in
-Verilator (130 s of elaboration and 356 s of conversion among them) and 7 in the C++
-compile. The netlist of make synth before it had 396,713 cells and passed top_gate with
-the same checks and cycle counts. Its sources predate the keyslot stop, the busy cycle of
-the K unmask, the key policy of dhk_keyslot, the order of an abort and a soft reset in
-dhk_host, the packed residue buffers of dhk_rng, the ring request change of dhk_dma and
-the share domains of dhk_mkeccak.
+The netlist of commit 69e68cb is the one of the dhk_top row of the synthesis table, and
+make gate-top found its synthesis up to date. Its flat form has 450,438 AND, 237,451 OR,
+209,781 NOT and 48,915 flop cells besides the ten clock gates and the 46 macros. make
+gate-top took 17 minutes from start to verdict with a peak of 5.0 GB: 3 in Yosys, and
+807 s in Verilator, of which 69 s went to elaboration, 339 s to conversion and 371 s to
+the C++ compile. top_gate then ran in 6 s.
+
+The netlist of commit 8546086 was passed with GATE_TOP_NETLIST. Its flat form has 467,101
+AND, 243,578 OR, 221,656 NOT and 48,911 flop cells, and make gate-top took 22 minutes on
+it: 6 in Yosys, 9 in Verilator (130 s of elaboration and 356 s of conversion among them)
+and 7 in the C++ compile. The netlist of make synth before it had 396,713 cells and
+passed top_gate with the same checks and cycle counts. Its sources predate the keyslot
+stop, the busy cycle of the K unmask, the key policy of dhk_keyslot, the order of an abort
+and a soft reset in dhk_host, the packed residue buffers of dhk_rng, the ring request
+change of dhk_dma and the share domains of dhk_mkeccak.
 
 The earlier netlist is older still, from sources before the lane gadgets were gated. Its
 build ran in two parts, Verilator in about ten minutes and then the compile at -O0 in
@@ -454,21 +460,22 @@ Results
 
 Synthesis (make synth DESIGN=<top>). Setup slack is at the slow corner (WC) and hold
 slack at the fast corner (BC), both before placement, with ideal clocks and no wire load.
-Each figure comes from the sources of its own run. The rows of dhk_top and of every unit
-were synthesized on the sources of commit 8546086, whose SDC timed the ports against a
-virtual clock that carried 120 ps of latency, as did clk. The rows of dhk_rng and its
-four parts ran later, on the keystream steering of dhk_rng, which the dhk_top row
-predates. The rows of dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are
+Each figure comes from the sources of its own run. The rows of dhk_top, dhk_keyslot,
+dhk_seq and dhk_xof were synthesized on the sources of commit 69e68cb with the current
+SDC. The rows of dhk_rng and its four parts ran after the keystream steering of dhk_rng,
+on the sources that the text below the table gives. The other unit rows ran on the
+sources of commit 8546086, whose SDC timed the ports against a virtual clock that carried
+120 ps of latency, as did clk. The sources of those units have changed since in comments
+at most. The rows of dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are
 older and on the SDC before that. Before placement every clock is ideal, and all three
 versions of the SDC, the current one with its register reference pin included, give the
-same port and register timing. The dhk_dma, dhk_keyslot, dhk_host, dhk_mkeccak,
-dhk_decode and dhk_xof runs gave the same setup WNS as before.
+same port and register timing.
 
 ==================  =======  ==========  ===========  ==========  ================================
 Block               Cells    Area (um2)  Setup WNS    Hold WNS    Worst setup path
                                          (ps)         BC (ps)
 ==================  =======  ==========  ===========  ==========  ================================
-dhk_top             402,207  70,388      339.6        1.6         Trivium state of dhk_rng into
+dhk_top             389,212  69,194      538.7        1.6         Trivium state of dhk_rng into
                                                                   its residue buffer
 dhk_poly            53,335   12,059      652.4        4.2         i_cmd_valid into the control word
                                                                   u_ctrl.o_ctl
@@ -476,7 +483,8 @@ dhk_poly_engine     16,457   3,865       467.7        -17.8       i_ctl into but
 dhk_mkeccak         87,013   12,257      1,128.4      30.2        cmd_r into o_pub_req (port)
 dhk_mkeccak_share   20,515   2,647       1,012.5      30.6        i_absorb_lane into the state
                                                                   register
-dhk_keyslot         33,396   14,223      306.2        -0.7        i_res through dhk_ref_arith
+dhk_keyslot         33,077   14,213      91.5         0.1         i_res_dry into the dhk_ref_arith
+                                                                  output of the secret refresh
 dhk_dma             18,035   3,602       224.6        -0.5        i_comp_req_valid to
                                                                   o_comp_req_ready (feedthrough)
 dhk_rng             93,427   11,196      112.9        30.2        i_alloc through the chunk
@@ -489,9 +497,9 @@ dhk_rng_cbd         29,918   3,589       209.0        30.5        i_draw to o_un
                                                                   (feedthrough)
 dhk_host            8,938    1,224       422.8        25.8        i_seq_dma_en to o_dma_clk_en
                                                                   (feedthrough)
-dhk_seq             4,564    570         56.7         24.4        i_dma_status to o_job_done
+dhk_seq             4,632    585         18.0         24.2        i_dma_status to o_job_done
                                                                   (feedthrough)
-dhk_xof             26,943   4,224       1,090.5      1.5         i_cmd_valid into the rate register
+dhk_xof             26,141   4,135       1,081.9      1.8         i_cmd_valid into the rate register
 dhk_cbd             21,180   2,942       314.2        30.2        i_res_underflow into the refresh
                                                                   of the second B2A multiply
 dhk_pams            18,324   2,990       535.7        30.2        i_code into the interval bound
@@ -512,6 +520,25 @@ flags (see the unit notes), so no cycle moved. The worst path still starts at i_
 579.4 ps. make synth printed these figures on the current sources and took 26 minutes
 on a machine with a load of about 25, with a peak of 0.8 GB.
 
+The three units whose sources changed after commit 8546086 ran again on commit 69e68cb,
+one after another beside the dhk_top synthesis and two layouts (make synth with
+ORFS_CORES=1). They took 153 s (dhk_keyslot), 111 s (dhk_seq) and 204 s (dhk_xof) with a
+peak of at most 0.5 GB, and each printed SYNTH REPORT PASS.
+
+* dhk_keyslot now has 33,077 cells against 33,396. Its worst path starts at the dry flag
+  i_res_dry that the dry-draw handling added, and ends in the output register of the
+  dhk_ref_arith refresh of the secret pass with +91.5 ps, where the worst path before was
+  i_res with +306.2 ps. The port budget lets the flag arrive at 1,000 ps, but in dhk_top
+  it comes from the register underflow_r of dhk_rng, and the worst path of u_keyslot
+  there starts at the refresh step instead (table below). The gadget check found one
+  dhk_ref_arith, one dhk_keyslot_ref_bool and six dhk_share_gate in both views.
+* dhk_seq, with the residue draw windows in its microcode, has 4,632 cells against 4,564
+  and holds 485 registers. Its worst path is still the feedthrough from i_dma_status to
+  o_job_done, now with +18.0 ps of the 500 ps that a path from port to port gets
+  (+56.7 ps before).
+* dhk_xof, with the XOF limit flag, has 26,141 cells against 26,943. Its worst path is
+  unchanged, with +1,081.9 ps against +1,090.5 ps before.
+
 The four parts of dhk_rng were synthesized with FILELIST=dhk_rng. dhk_rng_consumer ran
 on the current sources. dhk_trivium, dhk_rng_residue and dhk_rng_cbd ran on the sources
 of the module split, and their files have not changed since (the package has gained
@@ -525,45 +552,51 @@ change, dhk_rng_consumer took 45,716 cells with shifters on its four offsets (th
 of the module), with +878.4 ps from i_offset_keyslot.
 
 The whole engine meets 400 MHz before placement with no negative setup path, so no
-pipeline stage was added for it. It holds 48,957 registers, every one reached by the
+pipeline stage was added for it. It holds 48,961 registers, every one reached by the
 clock, and 46 macros (26 fakeregfile_64x64, 18 fakeram7_256x32, one fakeram7_2048x39 and
 one fakeram_256x128). Its setup TNS is zero, its hold WNS at the slow corner is 33.8 ps,
-and its setup WNS at the fast corner is 1,084.4 ps. make synth printed all of these
-figures itself on the sources of commit 8546086. It took 36 minutes on a shared machine
-with a load of 18 to 30 on 8 cores, 32 of them in Yosys, with a peak of 2.2 GB. The
-gadget check passed with 281 dhk_hpc2_and, one dhk_ref_arith, six dhk_mul_arith, one
-dhk_keyslot_ref_bool and 12 dhk_share_gate instances in both views, and all nine share
-gates of the three unmask points in the netlist. An earlier synthesis of older sources,
-at a higher load, took 118 minutes.
+and its setup WNS at the fast corner is 1,124.0 ps. make synth printed all of these
+figures itself on the sources of commit 69e68cb. It took 38 minutes with ORFS_CORES=2 on
+a shared machine with a load of 8 to 25 on 8 cores and two layouts beside it, 35 of them
+in Yosys, with a peak of 2.2 GB. The gadget check passed with 281 dhk_hpc2_and, one
+dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12 dhk_share_gate
+instances in both views, and all nine share gates of the three unmask points in the
+netlist.
+
+On commit 8546086 the engine took 402,207 cells, 70,388 um2 and 48,957 registers, with
++339.6 ps on the same Trivium path. The worst path of dhk_rng alone (+112.9 ps) starts
+at i_alloc, which the port budget places at 1,000 ps, and inside dhk_top no path of u_rng
+has less than 538.7 ps. The run on commit 8546086 took 36 minutes, and an earlier
+synthesis of older sources, at a higher load, 118 minutes.
 
 Worst setup slack of each unit inside dhk_top at the slow corner:
 
 ===============  ===========  =========  ==========================================================
 Unit             Slack (ps)   Endpoints  Worst path
 ===============  ===========  =========  ==========================================================
-u_rng            339.6        6,037      Trivium state into the residue buffer
-u_dma            629.9        1,988      i_axi_arready into the read burst address
-u_host           716.3        1,366      AXI-Lite write address into the owed abort flag
-u_poly           721.8        6,071      unmask enable into the unmasked coefficient
-u_cbd            758.8        2,732      offset into the total
+u_rng            538.7        6,037      Trivium state into the residue buffer
+u_host           702.9        1,366      AXI-Lite write address into the owed abort flag
+u_poly           798.9        6,071      unmask enable into the unmasked coefficient
 port             805.9        1,038      write order of dhk_dma to o_axi_wdata
-u_keyslot        852.1        6,503      refresh step into the dhk_ref_arith output
-u_pams           1,041.5      3,688      delayed lane input into the high product
-u_decode         1,073.0      3,196      delayed lane input into the high product
-u_seq            1,097.5      486        busy chain into the RNG command
-u_xof            1,348.7      3,336      sample candidate into the sample count
-u_mkeccak        1,562.8      12,278     block register into the round constant
+u_cbd            822.5        2,732      offset into the total
+u_keyslot        829.1        6,507      refresh step into the dhk_ref_arith output
+u_dma            860.8        1,988      i_axi_arready into the read burst address
+u_pams           1,059.2      3,688      delayed lane input into the high product
+u_decode         1,144.3      3,196      delayed lane input into the high product
+u_seq            1,201.9      486        busy chain into the keyslot command
+u_xof            1,401.3      3,336      sample candidate into the write address
+u_mkeccak        1,558.0      12,278     block register into the round constant
 ===============  ===========  =========  ==========================================================
 
 Every other endpoint (the clock-gate enables, the synchronizer and the glue modules of
 dhk_top) has more than 1,250 ps of slack. The least is the enable of the dhk_dma clock
-gate with 1,256.9 ps, from the completion count of dhk_host.
+gate with 1,289.3 ps, from the retire pointer of dhk_host.
 
 Two output ports and the scan-enable pins of the ten clock gates are unconstrained.
 o_axi_bready and o_axi_rready follow i_rst_n, whose paths the synthesis timing cuts, and
 the scan enables are tied off.
 
-The worst hold slack at the fast corner of dhk_top (1.6 ps) and of dhk_xof (1.5 ps) is on
+The worst hold slack at the fast corner of dhk_top (1.6 ps) and of dhk_xof (1.8 ps) is on
 the address pins of the fakeregfile macros in the XOF output buffer, which need 50 ps of
 hold. The negative hold slack of dhk_poly_engine is on the read address of its bank RAMs,
 which comes straight from an input port in that build. In dhk_poly the address comes from
@@ -575,8 +608,7 @@ one reached by the clock. Its gadget check found 200 dhk_hpc2_and and three
 dhk_share_gate in both views and the three share gates of the rho unmask point in the
 netlist. Inside the block the worst path is i_pub_valid into the state of share 0
 (1,128.6 ps). Its first synthesis took 37 minutes on a machine with a load of about 30.
-The run on commit 8546086 gave the same figures in 5.4 minutes with a peak of 0.7 GB, and
-the dhk_top row now includes the share domains.
+The run on commit 8546086 gave the same figures in 5.4 minutes with a peak of 0.7 GB.
 
 Netlist check (make netlist-check DESIGN=<top>):
 
@@ -598,16 +630,18 @@ dhk_dma           make synth        0             0        0             fail, n
 ================  ================  ============  =======  ============  ==========================
 
 The dhk_top row is the netlist of the make synth run in the synthesis table above, from
-the sources of commit 8546086 (make netlist-check DESIGN=dhk_top CHECK_NETLIST=<that
-netlist>). All four checks passed on it. Its 1,159 random bits are the consumer
+the sources of commit 69e68cb (make netlist-check DESIGN=dhk_top). All four checks passed
+on it. Its 1,159 random bits are the consumer
 registers of u_rng, and each is driven by one register inside u_rng and reaches one pin
 of one gadget. Checks B and C traced 768 output share bits and the outputs of the 289
-gadgets, with 131,941 to 132,688 cells in the input cone of each output share and 58,349
-to 58,959 cells in the forward cone of each share. Share 2 has 361 source bits against
+gadgets, with 124,351 to 125,106 cells in the input cone of each output share and 58,545
+to 59,105 cells in the forward cone of each share. Share 2 has 361 source bits against
 397 for shares 0 and 1, because the first multiply of each of the three B2A converters
 in dhk_cbd has a two-share output. The elaborated RTL and the netlist both hold 281
 dhk_hpc2_and, one dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12
-dhk_share_gate instances. The whole check took 302 s with a peak of 3.6 GB.
+dhk_share_gate instances. The whole check took 124 s with a peak of 3.5 GB. On the
+netlist of commit 8546086 it gave the same verdicts and counts, with 131,941 to 132,688
+cells in the input cones, in 302 s.
 
 dhk_pams passed with 117 random bits on i_rand, 768 output share bits on o_key and 563
 source bits in each share (i_coef, i_key_prime, i_key_bar and the 39 gadget outputs).
@@ -633,13 +667,12 @@ has anything to look at:
 dhk_poly has no random input, so check A has nothing to check and fails. Checks B, C and
 D passed on it, with 36 output share bits and 24 source bits in each share.
 
-Every unit row was run on the netlist of make synth from the sources of commit 8546086,
-the same netlist as the unit's row in the synthesis table. dhk_pams, dhk_decode, dhk_cbd,
-dhk_rng and dhk_xof had been checked before on a Yosys synthesis only. On these netlists
-the check took between 6 s (dhk_seq) and 80 s (dhk_mkeccak) with a peak of at most
-0.9 GB (dhk_rng). dhk_keyslot passed with 900 output share bits and 344 source bits in
-each share, and dhk_mkeccak with 1,728 output share bits and 456 source bits in each
-share.
+Every unit row was run on the netlist of make synth of the unit's row in the synthesis
+table, so the rows of dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit
+69e68cb and the others from commit 8546086. On these netlists the check took between 6 s
+(dhk_seq) and 80 s (dhk_mkeccak) with a peak of at most 0.9 GB (dhk_rng). dhk_keyslot
+passed with 900 output share bits and 344 source bits in each share, as on commit
+8546086, and dhk_mkeccak with 1,728 output share bits and 456 source bits in each share.
 
 We confirmed on four copies of an earlier dhk_top netlist that each check still fails,
 one fault a copy, written by syn/netlist_faults.py and checked with make netlist-check
@@ -916,11 +949,12 @@ dhk_top           1_2_yosys.v   961 of 1,090 (37 outputs), 129    pass
 ================  ============  ================================  ==========================
 
 Every unit row ran on the netlist of make synth in the same build as the unit's row in the
-synthesis table, from the sources of commit 8546086, so make gate-reset found the
-netlist up to date and did not synthesize again. These runs took between 4 s (dhk_seq)
-and 45 s (dhk_mkeccak) with a peak of at most 1.0 GB (dhk_rng). In every block, every
-valid is known from the last reset cycle on, and so is every other output outside the
-pair table.
+synthesis table, so make gate-reset found the netlist up to date and did not synthesize
+again. The rows of dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit
+69e68cb and gave the same figures as on commit 8546086, from which the other unit rows
+are. These runs took between 4 s (dhk_seq) and 45 s (dhk_mkeccak) with a peak of at most
+1.0 GB (dhk_rng). In every block, every valid is known from the last reset cycle on, and
+so is every other output outside the pair table.
 
 The held bits of dhk_host are o_job (121 bits) and the tag, slot and opcode fields of
 o_comp_req_data (22 bits), which are read from the job queue entries (queue_job_r). The
@@ -936,11 +970,11 @@ low from the last reset cycle on. With i_rst_n held high from the start
 (GATE_RESET_CYCLES=0) the same netlist fails on all ten outputs, o_key_low and o_key_high
 among them, because o_done is unknown too.
 
-The dhk_top row ran on the netlist of the synthesis table (make gate-reset DESIGN=dhk_top
-GATE_NETLIST=<that netlist>). Every valid and every control output of dhk_top is known
-from the last reset cycle on. The held bits are o_axi_wdata (128 bits) and o_axi_wlast,
-both unknown in all nine cycles while o_axi_wvalid was low. The target took 146 s with a
-peak of 4.2 GB.
+The dhk_top row ran on the netlist of the synthesis table, from the sources of commit
+69e68cb (make gate-reset DESIGN=dhk_top). Every valid and every control output of dhk_top
+is known from the last reset cycle on. The held bits are o_axi_wdata (128 bits) and
+o_axi_wlast, both unknown in all nine cycles while o_axi_wvalid was low. The target took
+77 s with a peak of 4.1 GB. The netlist of commit 8546086 gave the same figures.
 
 Not run
 -------
@@ -952,7 +986,7 @@ Not run
   and dhk_rng_cbd were not started, because the machine could not run them beside the
   rest of the work in the time available. dhk_host and dhk_seq were not laid out again on
   the current sources and SDC.
-* make synth of dhk_poly_engine and dhk_mkeccak_share on that commit.
+* make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
 * make gate-reset of the routed netlist of any block.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
   netlist.

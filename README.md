@@ -117,7 +117,7 @@ blocks have not finished a layout on the current sources (see the known issues).
 
 ## Measured results
 
-Each figure names the make target whose run produced it. The figures of `make synth`, `make netlist-check`, `make gate-reset` and `make gate-top` come from the sources of commit 8546086, except the synthesis of the two layout parts (physical notes). Test figures come from
+Each figure names the make target whose run produced it. The figures of `make synth`, `make netlist-check` and `make gate-reset` of `dhk_top`, `dhk_keyslot`, `dhk_seq` and `dhk_xof`, and those of `make gate-top`, come from the sources of commit 69e68cb. The other units ran on commit 8546086 and have changed since in comments at most, except `dhk_rng` and the two layout parts (physical notes). Test figures come from
 the fixed seeds in `dv/tests/cases/seeds.txt`, with the memory model at 100
 cycles of latency.
 
@@ -157,9 +157,9 @@ cycles of latency.
 | all proofs of `make formal` | proved | 33 of 33 proved (every task and lemma) | `make formal` |
 | mutants of 30 drawn | at most 2 waived | 27 killed (M24 proved equivalent by eqy), 2 waived as equivalent (M17, M18), 0 survived, 0 unusable; deliberate test bugs 8 of 8 caught | `make mutants` (in `.ci/run`) |
 | `.ci/run` on eight cores | 30 minutes | not met: 62 minutes (3,729 s) on this machine, with two layouts in detailed routing beside it at low priority; the tests and coverage took about 29 minutes, lint, elaboration and the proofs about 16, and the mutant stage was the long pole (20,917 CPU-s, 18,283 of them verilating and building the unit simulators of the mutant rows) | `.ci/run` |
-| setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +339.6 ps (sources before the keystream steering of `dhk_rng`); `dhk_rng` alone +112.9 ps | `make synth DESIGN=<block>` |
+| setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +538.7 ps; `dhk_rng` alone +112.9 ps | `make synth DESIGN=<block>` |
 | hold slack at the fast corner, before placement | | `dhk_top` +1.6 ps | `make synth DESIGN=dhk_top` |
-| whole engine, cells, area and macros | | 402,207 cells, 70,388 µm², 46 macros | `make synth DESIGN=dhk_top` |
+| whole engine, cells, area and macros | | 389,212 cells, 69,194 µm², 46 macros | `make synth DESIGN=dhk_top` |
 | gadget instances kept through synthesis | equal to the RTL | equal (281 HPC2 AND, 1 arithmetic refresh, 6 arithmetic multiply, 1 Boolean refresh, 12 share gates) | `make synth DESIGN=dhk_top` |
 | netlist query on `dhk_top`: random-bit fan-out (A), output-share cones (B), share cones of every cell (C), gadget count (D) | pass | pass (1,159 random bits, 289 gadgets, 9 unmask gates) | `make netlist-check DESIGN=dhk_top` |
 | netlist query per unit | pass | pass on `dhk_keyslot`, `dhk_cbd`, `dhk_mkeccak`, `dhk_decode`, `dhk_pams`; `dhk_poly` passes B to D; `dhk_rng`, `dhk_xof`, `dhk_seq`, `dhk_host` and `dhk_dma` have nothing to check (listed) | `make netlist-check` |
@@ -169,7 +169,7 @@ cycles of latency.
 | layout of `dhk_decode`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +776.3 and +1,127.4 ps, hold +37.2 and +22.5 ps | `make pnr DESIGN=dhk_decode` |
 | layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_dma` (+95.3 ps setup, +29.5 ps hold after global routing) and `dhk_trivium` (+196.0 ps, +34.5 ps) in detailed routing; `dhk_cbd`, `dhk_xof`, `dhk_keyslot`, `dhk_poly_engine`, `dhk_mkeccak_share`, `dhk_rng_consumer`, `dhk_rng_residue` and `dhk_rng_cbd` not laid out on the current sources and SDC (physical notes) | `make pnr` |
 | control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` | `make gate-reset` |
-| top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 22 minutes to build and run | `make gate-top` |
+| top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 17 minutes to build and run | `make gate-top` |
 
 Probing security was not measured. It rests on HPC2 PINI composition, the
 fresh-draw rule asserted at every gadget, and the structural netlist check
