@@ -413,3 +413,33 @@ A read-through of ``dhk_xof`` against the programs that drive it gave row F1.
        only on these commands.
      - ``top_entropy_errors:xof_limit_held-encaps768``, which fails on the
        earlier RTL, and the HASH check of the ``xof_limit`` unit test.
+
+Checks against the interface specification
+------------------------------------------
+
+A top-level case written from the status rules of the interface gave row E1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - E1
+     - IMPORT-512 whose first or last ek value is 4095, under an H(ek) that
+       matches the altered ek. The EK_MODULUS of the t-hat stream stopped the
+       job at the next barrier, ahead of the DMA_LOAD of PART_DK_HZ, so the
+       last four beats of the dk (H(ek) and z) were never read. The interface
+       requires the load phase to read the whole input after a bad ek
+       coefficient. Record, entropy words and the empty slot were correct.
+     - low
+     - The IMPORT program gives the checked streams of t-hat and rho and the
+       load of PART_DK_HZ one link, which clears the barriers up to the end
+       of that load. The stop now falls in front of the H(ek) and z stream.
+       Only barrier bits of the IMPORT steps change, and no cycle count.
+     - ``top_spec_b:ek_modulus_reads_whole_input``, which fails with the
+       earlier table, and ``top_import_errors:ek_modulus_3329`` and
+       ``ek_modulus_4095``.

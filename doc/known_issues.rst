@@ -22,13 +22,6 @@ Failing cases and proofs
   of ``dhk_rng`` are kept apart by schedule, which a structural check cannot
   show. ``netlist_check:dhk_poly`` fails check A for the same
   reason (no random input). Its checks B, C and D pass.
-* ``top_spec_b:ek_modulus_reads_whole_input``: an ML-KEM-512 IMPORT whose
-  first or last ek value is 4095, under an H(ek) that matches the altered ek,
-  ends with EK_MODULUS without reading the last four beats of its dk (H(ek)
-  and z). The interface specification requires the load phase to read the
-  whole input after a bad ek coefficient. The record, the entropy words and
-  the empty target slot are as specified, and an ENCAPS with a bad ek value
-  reads its whole ek.
 * ``rng:clear_with_draw``: ``dhk_rng`` accepts RNG_CLEAR in a cycle that
   allocates bits. The clear wins over the load, so the consumer registers, the
   residue lanes and ``o_res_cbd`` read zero in the next cycle while the

@@ -704,13 +704,17 @@ def import_key(pset):
     prog.wait("WAIT_DMA")
     prog.segment("PHASE_LOAD")
     for j in range(k):
-        dma_stream(prog, (DMA_ITEM + 256) * j, "FMT_DECODE_CHECK", 24 * j, 256, "DEST_KEYSLOT")
-    dma_stream(prog, (DMA_ITEM + 256) * k, "FMT_WORD", 24 * k, 4, "DEST_KEYSLOT")
+        dma_stream(prog, (DMA_ITEM + 256) * j, "FMT_DECODE_CHECK", 24 * j, 256, "DEST_KEYSLOT",
+                   links=["ek"])
+    dma_stream(prog, (DMA_ITEM + 256) * k, "FMT_WORD", 24 * k, 4, "DEST_KEYSLOT", links=["ek"])
     prog.wait("WAIT_DMA")
 
     # H(ek) and z, then the commit that checks the hash
+    # The load of H(ek) and z carries the link of the checked streams, so that a stop for a
+    # bad ek value falls only after the whole dk has been read.
     prog.segment("PHASE_LOAD")
-    dma_wait(prog, "DMA_LOAD", "PART_DK_HZ", "ADDR_IN")
+    prog.at(0, "dma", 0, op="DMA_LOAD", part="PART_DK_HZ", addr="ADDR_IN", links=["ek"])
+    prog.wait("WAIT_DMA")
     prog.segment("PHASE_LOAD")
     dma_stream(prog, 0, "FMT_WORD", 0, 8, "DEST_KEYSLOT")
     prog.wait("WAIT_DMA")

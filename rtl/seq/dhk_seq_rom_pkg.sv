@@ -475,7 +475,7 @@ package dhk_seq_rom_pkg;
       end
       11'd21: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd260;
@@ -495,7 +495,7 @@ package dhk_seq_rom_pkg;
       end
       11'd22: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_DMA;
         step_at.delay = 13'd1;
@@ -515,7 +515,7 @@ package dhk_seq_rom_pkg;
       end
       11'd23: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_DMA;
         step_at.delay = 13'd1;
@@ -967,7 +967,7 @@ package dhk_seq_rom_pkg;
       end
       11'd47: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd260;
@@ -987,7 +987,7 @@ package dhk_seq_rom_pkg;
       end
       11'd48: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd260;
@@ -1007,7 +1007,7 @@ package dhk_seq_rom_pkg;
       end
       11'd49: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_DMA;
         step_at.delay = 13'd1;
@@ -1027,7 +1027,7 @@ package dhk_seq_rom_pkg;
       end
       11'd50: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_DMA;
         step_at.delay = 13'd1;
@@ -1559,7 +1559,7 @@ package dhk_seq_rom_pkg;
       end
       11'd78: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd260;
@@ -1579,7 +1579,7 @@ package dhk_seq_rom_pkg;
       end
       11'd79: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd260;
@@ -1599,7 +1599,7 @@ package dhk_seq_rom_pkg;
       end
       11'd80: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd260;
@@ -1619,7 +1619,7 @@ package dhk_seq_rom_pkg;
       end
       11'd81: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_DMA;
         step_at.delay = 13'd1;
@@ -1639,7 +1639,7 @@ package dhk_seq_rom_pkg;
       end
       11'd82: begin
         step_at.last = 1'b0;
-        step_at.barrier = 1'b1;
+        step_at.barrier = 1'b0;
         step_at.phase = PHASE_LOAD;
         step_at.wait_on = WAIT_DMA;
         step_at.delay = 13'd1;
