@@ -139,7 +139,7 @@ cycles of latency.
 | joint chi-square of every pair of shares (s-hat after refresh, m', CBD outputs, K shares) for two fixed secrets, and the two secrets against each other | below threshold at 0.001 overall | pass, 54 of 54 tests | `make test` (`top_share_pairs`) |
 | fault matrix, resets, entropy and XOF errors, stops across every job, requests that meet on one resource, and the random job mix | pass | pass: `top_faults` 134 of 134, `top_stops` 128 of 128, `top_meet` 36 of 36, `top_stop_edges` 5 of 5, `top_reset` 23 of 23, `top_entropy_errors` 20 of 20, `top_import_errors` 38 of 38, `top_replay`, 39 batches of `top_random` and 35 of `top_random_b` | `make test` (`top_faults`, `top_stops`, `top_meet`, `top_stop_edges`, `top_reset`, `top_entropy_errors`, `top_import_errors`, `top_replay`, `top_random`, `top_random_b`) |
 | statements of the interface specification checked from the ports alone (register access rules, EXOKAY and single-beat errors, unused descriptor fields, buffers and rings at the top of memory, FATAL and soft-reset registers, interrupt timing) | pass | pass: `top_spec` 38 of 38 | `make test` (`top_spec`) |
-| further statements of the interface specification checked from the ports alone (register field widths, geometry in use, split writes, unused fields, port order of queued jobs, EK_MODULUS input reads, entropy errors and a slow source, register timing of DESC_HEAD and records, latency per program, soft reset and `i_rst_n` out of FATAL) | pass | 17 of 18 pass, `ek_modulus_reads_whole_input` fails and is listed | `dv/run_tests.sh` on `top_spec_b` alone, as `make test` runs it |
+| further statements of the interface specification checked from the ports alone (register field widths, geometry in use, split writes, unused fields, port order of queued jobs, EK_MODULUS input reads, entropy errors and a slow source, register timing of DESC_HEAD and records, latency per program, soft reset and `i_rst_n` out of FATAL) | pass | pass: `top_spec_b` 18 of 18 | `dv/run_tests.sh` on `top_spec_b` alone, as `make test` runs it |
 | random job mix on 79 further seeds (24,050 jobs, 300 aborts, 194 soft resets, 118.6 million cycles) | pass | pass, no data corruption, hang or assertion firing | the seeds of `dv/tests/cases/soak_seeds.txt`, each run alone as `make soak` runs it |
 | lane gadgets and fresh bits a coefficient | at most 40 and 120 | 39 and 117 (decoder 38 and 114) | `make test` (`lane`, `pams`, `decode`) |
 | masked Keccak-f, cycles and fresh bits a permutation | | 264 and 115,200 | `make test` (`mkeccak`) |
