@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import ast
+import io
 import os
 import re
 import sys
@@ -15,6 +16,11 @@ PSETS = {
 DELAY_MAX = (1 << 13) - 1
 WINDOWS = 4
 N = 256
+
+
+# Checks stop the script through fail(), never an assert, which python3 -O would drop
+def fail(message):
+    sys.exit("dhk_seq_rom_gen.py: " + message)
 
 
 # UNIT PACKAGES
@@ -48,15 +54,14 @@ class Packages:
     def __getitem__(self, name):
         if name not in self.values:
             if name not in self.text:
-                sys.exit("dhk_seq_rom_gen.py: %s is not a localparam of the unit packages" % name)
+                fail("%s is not a localparam of the unit packages" % name)
             text, package = self.text[name]
             expression = re.sub(r"\$bits\((\w+)\)", r"BITS_\1", text)
             expression = re.sub(r"(?<=\d)_(?=\d)", "", expression)
             try:
                 self.values[name] = self.evaluate(ast.parse(expression, mode="eval").body)
             except (SyntaxError, ValueError) as error:
-                sys.exit("dhk_seq_rom_gen.py: cannot evaluate %s = %s in %s (%s)"
-                         % (name, text, package, error))
+                fail("cannot evaluate %s = %s in %s (%s)" % (name, text, package, error))
         return self.values[name]
 
     def evaluate(self, node):
@@ -209,7 +214,8 @@ class Program:
         return self
 
     def at(self, cycle, unit, enable, cond="COND_ALWAYS", links=(), **fields):
-        assert unit in UNITS and cycle >= 0
+        if unit not in UNITS or cycle < 0:
+            fail("%s-%d: command of unit %s in cycle %d" % (self.name, self.pset, unit, cycle))
         self.segments[-1].commands.append((cycle, unit, fields, enable, cond, tuple(links)))
         return cycle + max(enable, 1)
 
@@ -241,12 +247,15 @@ def poly_free(prog, cycle, load=False):
 
 def poly(prog, cycle, op, links=(), **fields):
     segment = prog.segments[-1]
-    assert cycle not in segment.poly_issues, (prog.name, cycle)
+    if cycle in segment.poly_issues:
+        fail("%s-%d: two poly commands in cycle %d" % (prog.name, prog.pset, cycle))
     segment.poly_issues.add(cycle)
     name = "POLY_LOAD" if op.startswith("LOAD") else "POLY_" + op
     end = prog.at(cycle, "poly", POLY_LATENCY[op], links=links, op=name, **fields)
     if op.startswith("LOAD"):
-        assert cycle >= segment.load_free
+        if cycle < segment.load_free:
+            fail("%s-%d: POLY_LOAD in cycle %d, load channel busy to %d"
+                 % (prog.name, prog.pset, cycle, segment.load_free))
         segment.load_free = end
     return end
 
@@ -282,7 +291,9 @@ class Sampler:
     def cbd_load(self, load, op, eta, dst, link):
         prog = self.prog
         cbd = load - CBD_LEAD
-        assert cbd >= self.cbd_free
+        if cbd < self.cbd_free:
+            fail("%s-%d: %s in cycle %d, dhk_cbd busy to %d"
+                 % (prog.name, prog.pset, op, cbd, self.cbd_free))
         last = cbd_extraction(eta, 255)
         fields = dict(eta3=int(eta == 3)) if op == "CBD_SAMPLE" else {}
         prog.at(cbd, "cbd", last + CBD_DONE + 1, op=op, links=[link], **fields)
@@ -778,7 +789,9 @@ def steps_of(prog):
         for index, cycle in enumerate(cycles):
             commands = [c for c in segment.commands if c[0] == cycle]
             conds = {c[4] for c in commands} or {"COND_ALWAYS"}
-            assert len(conds) == 1, (prog.name, cycle, conds)
+            if len(conds) != 1:
+                fail("%s-%d: conditions %s in cycle %d"
+                     % (prog.name, prog.pset, ", ".join(sorted(conds)), cycle))
             last_of_segment = index == len(cycles) - 1
             if not last_of_segment:
                 wait, delay = "WAIT_COUNT", cycles[index + 1] - cycle
@@ -788,7 +801,12 @@ def steps_of(prog):
                 wait, delay = "WAIT_COUNT", segment.end - cycle
             units = {}
             for c in commands:
-                assert c[1] not in units, (prog.name, cycle, c[1])
+                if c[1] in units:
+                    fail("%s-%d: two %s commands in cycle %d" % (prog.name, prog.pset, c[1], cycle))
+                # dhk_dma never finishes a stream or pack of no items
+                if c[2]["op"] in ("DMA_STREAM", "DMA_PACK") and c[2]["count"] < 1:
+                    fail("%s-%d: %s of %d items in cycle %d"
+                         % (prog.name, prog.pset, c[2]["op"], c[2]["count"], cycle))
                 units[c[1]] = c
             draws = [d for d in segment.draws if d[0] == cycle]
             windows = {}
@@ -800,12 +818,14 @@ def steps_of(prog):
             for _, length, draw, _ in draws:
                 free = [w for w in range(WINDOWS)
                         if window_free[w] is not None and window_free[w] <= cycle and w not in windows]
-                assert free, (prog.name, cycle, "no draw window")
+                if not free:
+                    fail("%s-%d: no draw window free in cycle %d" % (prog.name, prog.pset, cycle))
                 windows[free[0]] = (length, draw)
                 window_free[free[0]] = None if length == 0 else cycle + length
             rng = units.get("rng")
-            if rng and rng[2]["op"] == "RNG_CLEAR":
-                assert None not in window_free, (prog.name, prog.pset, cycle, "window held past RNG_CLEAR")
+            if rng and rng[2]["op"] == "RNG_CLEAR" and None in window_free:
+                fail("%s-%d: draw window held past RNG_CLEAR in cycle %d"
+                     % (prog.name, prog.pset, cycle))
             step = dict(phase=segment.phase, wait=wait, delay=delay, cond=conds.pop(),
                         units=units, windows=windows,
                         links={l for c in commands for l in c[5]} | {l for d in draws for l in d[3]})
@@ -817,6 +837,12 @@ def steps_of(prog):
                 step = dict(phase=segment.phase, wait=wait, delay=rest, cond="COND_ALWAYS",
                             units={}, windows={}, links=set())
             steps.append(step)
+
+    # A delay of 0 counts down from the top of the delay range in dhk_seq
+    for index, step in enumerate(steps):
+        if step["delay"] < 1:
+            fail("%s-%d: step %d has delay %d" % (prog.name, prog.pset, index, step["delay"]))
+
     # A step is a barrier when no link of a command or a draw window is open across its start
     for index, step in enumerate(steps):
         before = set().union(*(s["links"] for s in steps[:index])) if index else set()
@@ -839,7 +865,9 @@ def check_cbd_draws(prog):
                 cbd_cycles |= cycles | {c + 1 for c in cycles}
             if draw.get("pams") or draw.get("decode") or draw.get("residues"):
                 other_cycles |= cycles if length else set(range(cycle, cycle + 100000))
-        assert not cbd_cycles & other_cycles, (prog.name, prog.pset, min(cbd_cycles & other_cycles))
+        if cbd_cycles & other_cycles:
+            fail("%s-%d: CBD draw meets a lane, decode or residue draw in cycle %d"
+                 % (prog.name, prog.pset, min(cbd_cycles & other_cycles)))
 
 
 # A window loaded after the command it feeds must carry a link of that command, so that
@@ -855,8 +883,9 @@ def check_draw_links(prog):
             feeds = [c for c in segment.commands if c[1] in units and c[0] <= cycle]
             if any(c[0] == cycle for c in feeds):
                 continue
-            assert any(set(links) & set(c[5]) for c in feeds), \
-                (prog.name, prog.pset, cycle, "draw window without the link of its command")
+            if not any(set(links) & set(c[5]) for c in feeds):
+                fail("%s-%d: draw window in cycle %d without the link of its command"
+                     % (prog.name, prog.pset, cycle))
 
 
 # Slots a poly command reads or writes
@@ -887,9 +916,12 @@ def poly_channels(prog):
                     continue
                 load_first = first[2]["op"] == "POLY_LOAD"
                 load_second = second[2]["op"] == "POLY_LOAD"
-                assert load_first != load_second, (prog.name, prog.pset, first[0], second[0])
-                assert not poly_slots(first[2]) & poly_slots(second[2]), \
-                    (prog.name, prog.pset, first[0], second[0])
+                if load_first == load_second:
+                    fail("%s-%d: poly commands in cycles %d and %d share a channel"
+                         % (prog.name, prog.pset, first[0], second[0]))
+                if poly_slots(first[2]) & poly_slots(second[2]):
+                    fail("%s-%d: poly commands in cycles %d and %d share a slot"
+                         % (prog.name, prog.pset, first[0], second[0]))
 
 
 # The sequencer reloads one enable counter a unit, so the enable of each command is
@@ -1028,14 +1060,16 @@ def pattern(unit, fields):
     template = TEMPLATES[unit]
     names = [name for name, _ in template]
     for name in fields:
-        assert name in names, (unit, name)
+        if name not in names:
+            fail("%s template has no field %s" % (unit, name))
     items = []
     for name, default in template:
         if isinstance(default, str):
             items.append("%s: %s" % (name, fields.get(name, default)))
         else:
             value = fields.get(name, 0)
-            assert 0 <= value < (1 << default), (unit, name, value)
+            if not 0 <= value < (1 << default):
+                fail("%s field %s = %d does not fit in %d bits" % (unit, name, value, default))
             items.append("%s: %d'd%d" % (name, default, value))
     return "'{" + ", ".join(items) + "}"
 
@@ -1147,8 +1181,12 @@ def main():
             stretch_enables(prog)
         sys.stdout.write(enable_table(programs))
         return
+    # The table is built in full before the file is opened, so that a failed check leaves no
+    # empty table for make to take as up to date
+    table = io.StringIO()
+    emit(programs, table)
     with open(sys.argv[1], "w") as out:
-        emit(programs, out)
+        out.write(table.getvalue())
     for prog in programs:
         sys.stderr.write("%-8s %4d  compute %d cycles\n" % (prog.name, prog.pset, cycles_of(prog)))
 
