@@ -440,6 +440,7 @@ A top-level case written from the status rules of the interface gave row E1.
        load of PART_DK_HZ one link, which clears the barriers up to the end
        of that load. The stop now falls in front of the H(ek) and z stream.
        Only barrier bits of the IMPORT steps change, and no cycle count.
-     - ``top_spec_b:ek_modulus_reads_whole_input``, which fails with the
-       earlier table, and ``top_import_errors:ek_modulus_3329`` and
-       ``ek_modulus_4095``.
+     - ``top_spec_b:ek_modulus_reads_whole_input``, the EK_MODULUS cases of
+       ``top_import_errors`` and ``top_stops``, and unit test ``seq``
+       (EK_MODULUS on the first and the last t-hat stream of IMPORT, which
+       fails with the earlier table).

@@ -1493,6 +1493,8 @@ void error_jobs(Bench& b) {
   const ErrorCase cases[] = {
       {OP_IMPORT, 1, "read error on dk", ST_DMA_READ, 0, -1, false, -1, -1, false},
       {OP_IMPORT, 2, "ek modulus", ST_EK_MODULUS, 6, -1, false, -1, -1, false},
+      {OP_IMPORT, 0, "ek modulus on the first t-hat", ST_EK_MODULUS, 11, -1, false, -1, -1, false},
+      {OP_IMPORT, 1, "ek modulus on the last t-hat", ST_EK_MODULUS, 17, -1, false, -1, -1, false},
       {OP_IMPORT, 0, "hash mismatch", ST_HASH_MISMATCH, -1, -1, true, -1, -1, false},
       {OP_IMPORT, 1, "entropy failure", ST_ES_FAILURE, -1, 20, false, -1, -1, false},
       {OP_DECAPS, 1, "read error on c", ST_DMA_READ, 0, -1, false, -1, -1, false},
@@ -1566,6 +1568,25 @@ void error_jobs(Bench& b) {
           drawn += (b.allocs_[size_t(c - b.enables_base_)] & 0xEu) != 0;
         }
         TB_CHECK(drawn == 0, "%s: %ld cycles of keyslot or residue draws after the stop", name.c_str(), drawn);
+      }
+    }
+    // A bad ek value of IMPORT stops the job only after the load of H(ek) and z is done
+    {
+      int dma_seen = 0;
+      const Issue* checked = nullptr;
+      const Issue* hz_load = nullptr;
+      for (size_t i = 0; i < matched; ++i) {
+        const Issue& issue = b.issues_[i];
+        if (issue.unit != DMA) continue;
+        if (dma_seen++ == e.dma_issue) checked = &issue;
+        if (issue.text.rfind("LOAD part=DK_HZ", 0) == 0) hz_load = &issue;
+      }
+      if (e.opcode == OP_IMPORT && std::strstr(e.what, "t-hat")) {
+        long stop = b.ks_stop_.empty() ? -1 : b.ks_stop_.front();
+        TB_CHECK(checked && checked->text.find("DECODE_CHECK") != std::string::npos,
+                 "%s: DMA command %d is not a t-hat stream", name.c_str(), e.dma_issue);
+        TB_CHECK(hz_load && hz_load->done >= 0 && hz_load->done < stop,
+                 "%s: H(ek) and z not loaded ahead of the stop at %ld", name.c_str(), stop);
       }
     }
     b.rng_error_at_ = -1;
