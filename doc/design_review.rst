@@ -434,7 +434,8 @@ A top-level case written from the status rules of the interface gave row E1.
        job at the next barrier, ahead of the DMA_LOAD of PART_DK_HZ, so the
        last four beats of the dk (H(ek) and z) were never read. The interface
        requires the load phase to read the whole input after a bad ek
-       coefficient. Record, entropy words and the empty slot were correct.
+       coefficient. The record, the entropy words and the empty slot were
+       correct.
      - low
      - The IMPORT program gives the checked streams of t-hat and rho and the
        load of PART_DK_HZ one link, which clears the barriers up to the end
