@@ -424,14 +424,43 @@ class Bench {
   void configure(int dsize, int csize) {
     desc_size = dsize;
     comp_size = csize;
-    write(REG_DESC_BASE, DESC_BASE);
-    write(REG_DESC_SIZE, uint32_t(dsize));
-    write(REG_COMP_BASE, COMP_BASE);
-    write(REG_COMP_SIZE, uint32_t(csize));
+    write_geometry(DESC_BASE, dsize, COMP_BASE, csize);
+    rewind();
+  }
+
+  void rewind() {
     tail = 0;
     comp_head = 0;
     posted.clear();
     records.clear();
+  }
+
+  // Fresh rings after reset and sweep, with no sequencer status forced
+  void start(int dsize, int csize) {
+    reset();
+    wait_sweep();
+    configure(dsize, csize);
+    status_by_tag.clear();
+    jobs.clear();
+    ctrls.clear();
+  }
+
+  void soft_reset() {
+    write(REG_CTRL, CTRL_SOFT_RESET);
+    tail = 0;
+    wait_idle();
+  }
+
+  void write_geometry(uint32_t desc_base, int dsize, uint32_t comp_base, int csize) {
+    write(REG_DESC_BASE, desc_base);
+    write(REG_DESC_SIZE, uint32_t(dsize));
+    write(REG_COMP_BASE, comp_base);
+    write(REG_COMP_SIZE, uint32_t(csize));
+  }
+
+  bool geometry_is(uint32_t desc_base, int dsize, uint32_t comp_base, int csize) {
+    return read(REG_DESC_BASE) == desc_base && read(REG_DESC_SIZE) == uint32_t(dsize) &&
+           read(REG_COMP_BASE) == comp_base && read(REG_COMP_SIZE) == uint32_t(csize);
   }
 
   void post(const Desc& d) {
@@ -442,6 +471,18 @@ class Bench {
   }
 
   void doorbell() { write(REG_DESC_TAIL, tail & 0xFFFF); }
+
+  // Abort while the record of a finished job is held back
+  void abort_held_record(const Desc& d, const char* what) {
+    comp_stall = true;
+    post(d);
+    doorbell();
+    bool ok = run_until([&] { return bool(top->o_comp_req_valid); }, 3000);
+    TB_CHECK(ok && records.empty(), "%s record not requested", what);
+    write(REG_CTRL, CTRL_ABORT);
+    for (int i = 0; i < 200; ++i) tick();
+    comp_stall = false;
+  }
 
   void consume(size_t upto) {
     comp_head = uint32_t(upto);
@@ -489,6 +530,18 @@ class Bench {
       uint32_t addr = COMP_BASE + (seq % (1u << comp_size)) * 16;
       TB_CHECK(r.addr == addr, "record %zu: address 0x%08x, expected 0x%08x", i, r.addr, addr);
     }
+  }
+
+  void check_fetch_addrs(size_t count) {
+    for (size_t i = 0; i < fetch_addrs.size() && i < count; ++i) {
+      uint32_t addr = DESC_BASE + uint32_t(i % (1u << desc_size)) * 32;
+      TB_CHECK(fetch_addrs[i] == addr, "fetch %zu at 0x%08x, expected 0x%08x", i, fetch_addrs[i], addr);
+    }
+  }
+
+  void check_zeroize_request(int mask, const char* what) {
+    TB_CHECK(ctrls.size() == 1 && ctrls[0].zeroize == mask, "%s: %zu requests, mask 0x%x", what, ctrls.size(),
+             ctrls.empty() ? -1 : ctrls[0].zeroize);
   }
 };
 
@@ -664,10 +717,7 @@ void test_ring_order(Bench& b) {
   b.check_records(0, all.size(), 0);
   TB_CHECK(b.read(REG_DESC_HEAD) == all.size(), "DESC_HEAD after the run");
   TB_CHECK(b.read(REG_COMP_COUNT) == all.size(), "COMP_COUNT after the run");
-  for (size_t i = 0; i < b.fetch_addrs.size() && i < all.size(); ++i) {
-    uint32_t addr = DESC_BASE + uint32_t(i % (1u << b.desc_size)) * 32;
-    TB_CHECK(b.fetch_addrs[i] == addr, "fetch %zu at 0x%08x, expected 0x%08x", i, b.fetch_addrs[i], addr);
-  }
+  b.check_fetch_addrs(all.size());
 
   // Only the descriptors that pass the host checks reach the sequencer, in ring order
   size_t seen = 0;
@@ -691,11 +741,7 @@ void test_ring_order(Bench& b) {
 // The queue stops at eight jobs while the sequencer takes none
 void test_queue_full(Bench& b) {
   long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(4, 5);
-  b.status_by_tag.clear();
-  b.jobs.clear();
+  b.start(4, 5);
   b.seq_stall = true;
   for (int i = 0; i < 12; ++i) b.post(make_desc(OP_ZEROIZE, 0, i & 3, 0, uint16_t(0x200 + i)));
   b.doorbell();
@@ -704,13 +750,8 @@ void test_queue_full(Bench& b) {
   uint32_t status = b.read(REG_STATUS);
   TB_CHECK((status >> 4 & 0xF) == 8 && (status & STATUS_BUSY), "STATUS with a full queue 0x%08x", status);
   TB_CHECK(b.top->o_job_valid && b.jobs.empty(), "first job not offered and held");
-  b.write(REG_DESC_BASE, 0x1234'5600);
-  b.write(REG_DESC_SIZE, 1);
-  b.write(REG_COMP_BASE, 0x1234'5600);
-  b.write(REG_COMP_SIZE, 7);
-  TB_CHECK(b.read(REG_DESC_BASE) == DESC_BASE && b.read(REG_DESC_SIZE) == 4 && b.read(REG_COMP_BASE) == COMP_BASE &&
-               b.read(REG_COMP_SIZE) == 5,
-           "ring configuration changed while busy");
+  b.write_geometry(0x1234'5600, 1, 0x1234'5600, 7);
+  TB_CHECK(b.geometry_is(DESC_BASE, 4, COMP_BASE, 5), "ring configuration changed while busy");
   b.seq_stall = false;
   b.wait_idle();
   b.check_records(0, 12, 0);
@@ -719,10 +760,7 @@ void test_queue_full(Bench& b) {
 // Fetches wait for a completion entry to be reserved
 void test_reservation(Bench& b) {
   long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(5, 2);
-  b.status_by_tag.clear();
+  b.start(5, 2);
   for (int i = 0; i < 10; ++i) b.post(make_desc(OP_ZEROIZE, 0, 0, 0, uint16_t(0x300 + i)));
   b.doorbell();
   for (int i = 0; i < 3000; ++i) b.tick();
@@ -741,19 +779,10 @@ void test_reservation(Bench& b) {
 // The ring geometry takes writes only with both rings drained
 void test_geometry(Bench& b) {
   long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(3, 3);
-  b.status_by_tag.clear();
-  b.jobs.clear();
+  b.start(3, 3);
   auto geometry_kept = [&](const char* what) {
-    b.write(REG_DESC_BASE, 0x4000'0000);
-    b.write(REG_DESC_SIZE, 5);
-    b.write(REG_COMP_BASE, 0x4001'0000);
-    b.write(REG_COMP_SIZE, 6);
-    TB_CHECK(b.read(REG_DESC_BASE) == DESC_BASE && b.read(REG_DESC_SIZE) == 3 && b.read(REG_COMP_BASE) == COMP_BASE &&
-                 b.read(REG_COMP_SIZE) == 3,
-             "ring geometry changed %s", what);
+    b.write_geometry(0x4000'0000, 5, 0x4001'0000, 6);
+    TB_CHECK(b.geometry_is(DESC_BASE, 3, COMP_BASE, 3), "ring geometry changed %s", what);
   };
 
   // Posted and not fetched, with STATUS.BUSY still clear
@@ -787,22 +816,14 @@ void test_geometry(Bench& b) {
 
   // Both rings drained
   b.consume(1);
-  b.write(REG_DESC_BASE, 0x4000'0000);
-  b.write(REG_DESC_SIZE, 5);
-  b.write(REG_COMP_BASE, 0x4001'0000);
-  b.write(REG_COMP_SIZE, 6);
-  TB_CHECK(b.read(REG_DESC_BASE) == 0x4000'0000 && b.read(REG_DESC_SIZE) == 5 &&
-               b.read(REG_COMP_BASE) == 0x4001'0000 && b.read(REG_COMP_SIZE) == 6,
-           "ring geometry refused with both rings drained");
+  b.write_geometry(0x4000'0000, 5, 0x4001'0000, 6);
+  TB_CHECK(b.geometry_is(0x4000'0000, 5, 0x4001'0000, 6), "ring geometry refused with both rings drained");
 }
 
 // IRQ_STATUS is write-one-to-clear and o_irq is its enabled OR
 void test_interrupt(Bench& b) {
   long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(3, 3);
-  b.status_by_tag.clear();
+  b.start(3, 3);
   b.post(make_desc(OP_ZEROIZE, 0, 0, 0, 0x400));
   b.post(make_desc(9, 0, 0, 0, 0x401));
   b.doorbell();
@@ -839,12 +860,7 @@ void test_interrupt(Bench& b) {
 // Abort with a job running and seven queued: every one completes as ABORTED, in order
 void test_abort(Bench& b) {
   long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(4, 4);
-  b.status_by_tag.clear();
-  b.jobs.clear();
-  b.ctrls.clear();
+  b.start(4, 4);
   for (int i = 0; i < 12; ++i) b.post(make_desc(OP_ZEROIZE, 0, 0, 0, uint16_t(0x500 + i)));
   b.job_hold = true;
   b.doorbell();
@@ -867,20 +883,8 @@ void test_abort(Bench& b) {
 
 // A job that ended OK but whose record is still waiting is reported ABORTED
 void test_abort_unwritten(Bench& b) {
-  long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(3, 3);
-  b.status_by_tag.clear();
-  b.ctrls.clear();
-  b.comp_stall = true;
-  b.post(make_desc(OP_ZEROIZE, 0, 0, 0, 0x580));
-  b.doorbell();
-  bool ok = b.run_until([&] { return b.top->o_comp_req_valid; }, 3000);
-  TB_CHECK(ok && b.records.empty(), "first record not requested");
-  b.write(REG_CTRL, CTRL_ABORT);
-  for (int i = 0; i < 200; ++i) b.tick();
-  b.comp_stall = false;
+  b.start(3, 3);
+  b.abort_held_record(make_desc(OP_ZEROIZE, 0, 0, 0, 0x580), "first");
   b.post(make_desc(OP_ZEROIZE, 0, 0, 0, 0x581));
   b.doorbell();
   b.wait_idle();
@@ -895,22 +899,10 @@ void test_abort_uncommitted(Bench& b) {
   long& tb_checks = b.tb_checks;
 
   // Abort with the record held back
-  b.reset();
-  b.wait_sweep();
-  b.configure(3, 3);
-  b.status_by_tag.clear();
-  b.ctrls.clear();
-  b.comp_stall = true;
-  b.post(make_desc(OP_IMPORT, 1, 2, 0, 0x590));
-  b.doorbell();
-  bool ok = b.run_until([&] { return b.top->o_comp_req_valid; }, 3000);
-  TB_CHECK(ok && b.records.empty(), "IMPORT record not requested");
-  b.write(REG_CTRL, CTRL_ABORT);
-  for (int i = 0; i < 200; ++i) b.tick();
-  b.comp_stall = false;
+  b.start(3, 3);
+  b.abort_held_record(make_desc(OP_IMPORT, 1, 2, 0, 0x590), "IMPORT");
   b.wait_idle();
-  TB_CHECK(b.ctrls.size() == 1 && b.ctrls[0].zeroize == 0x4, "abort before the IMPORT record: %zu requests, mask 0x%x",
-           b.ctrls.size(), b.ctrls.empty() ? -1 : b.ctrls[0].zeroize);
+  b.check_zeroize_request(0x4, "abort before the IMPORT record");
   b.check_records(0, 1, 0, ST_ABORTED);
 
   // Abort with the record already issued
@@ -918,13 +910,12 @@ void test_abort_uncommitted(Bench& b) {
   b.ring_latency_max = 300;
   b.post(make_desc(OP_KEYGEN, 1, 1, 0, 0x591));
   b.doorbell();
-  ok = b.run_until([&] { return b.comp_busy; }, 3000);
+  bool ok = b.run_until([&] { return b.comp_busy; }, 3000);
   TB_CHECK(ok, "KEYGEN record not issued");
   b.write(REG_CTRL, CTRL_ABORT);
   b.wait_idle();
   b.ring_latency_max = 40;
-  TB_CHECK(b.ctrls.size() == 1 && b.ctrls[0].zeroize == 0, "abort after the KEYGEN record: %zu requests, mask 0x%x",
-           b.ctrls.size(), b.ctrls.empty() ? -1 : b.ctrls[0].zeroize);
+  b.check_zeroize_request(0, "abort after the KEYGEN record");
   b.check_records(1, 1, 1);
 
   // Write error on the record
@@ -934,24 +925,16 @@ void test_abort_uncommitted(Bench& b) {
   b.doorbell();
   for (int i = 0; i < 3000; ++i) b.tick();
   TB_CHECK(b.read(REG_STATUS) & STATUS_FATAL, "FATAL not set after the IMPORT record write error");
-  TB_CHECK(b.ctrls.size() == 1 && b.ctrls[0].zeroize == 0x8, "record write error: %zu requests, mask 0x%x",
-           b.ctrls.size(), b.ctrls.empty() ? -1 : b.ctrls[0].zeroize);
+  b.check_zeroize_request(0x8, "record write error");
   b.comp_errors.clear();
-  b.write(REG_CTRL, CTRL_SOFT_RESET);
-  b.tail = 0;
-  b.wait_idle();
+  b.soft_reset();
   b.write(REG_IRQ_STATUS, 7);
 }
 
 // Soft reset with jobs queued writes no records and rewinds the rings
 void test_soft_reset(Bench& b) {
   long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(4, 4);
-  b.status_by_tag.clear();
-  b.jobs.clear();
-  b.ctrls.clear();
+  b.start(4, 4);
   b.write(REG_IRQ_ENABLE, 5);
   b.write(REG_KEYBUS_TIMEOUT, 777);
   for (int i = 0; i < 10; ++i) b.post(make_desc(OP_ZEROIZE, 0, 0, 0, uint16_t(0x600 + i)));
@@ -981,10 +964,7 @@ void test_soft_reset(Bench& b) {
   TB_CHECK(b.jobs.size() == 1, "a queued job started during soft reset");
 
   // The rings start again from entry zero
-  b.tail = 0;
-  b.comp_head = 0;
-  b.posted.clear();
-  b.records.clear();
+  b.rewind();
   for (int i = 0; i < 3; ++i) b.post(make_desc(OP_ZEROIZE, 0, 0, 0, uint16_t(0x680 + i)));
   b.doorbell();
   b.wait_idle();
@@ -996,12 +976,7 @@ void test_soft_reset(Bench& b) {
 // Descriptor read error: FATAL, no further records, left by soft reset
 void test_fatal_read(Bench& b) {
   long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(4, 4);
-  b.status_by_tag.clear();
-  b.jobs.clear();
-  b.ctrls.clear();
+  b.start(4, 4);
   b.seq_stall = true;
   b.desc_errors = {b.fetch_index + 3};
   for (int i = 0; i < 6; ++i) b.post(make_desc(OP_ZEROIZE, 0, 0, 0, uint16_t(0x700 + i)));
@@ -1024,13 +999,9 @@ void test_fatal_read(Bench& b) {
   TB_CHECK(b.ctrls.size() == 1, "ABORT acted on in FATAL");
   b.desc_errors.clear();
 
-  b.write(REG_CTRL, CTRL_SOFT_RESET);
-  b.tail = 0;
-  b.wait_idle();
+  b.soft_reset();
   TB_CHECK((b.read(REG_STATUS) & STATUS_FATAL) == 0, "soft reset did not leave FATAL");
-  b.tail = 0;
-  b.posted.clear();
-  b.records.clear();
+  b.rewind();
   b.post(make_desc(OP_ZEROIZE, 0, 0, 0, 0x780));
   b.doorbell();
   b.wait_idle();
@@ -1041,10 +1012,7 @@ void test_fatal_read(Bench& b) {
 // Completion write error: FATAL, the failed record is not counted, nothing after it
 void test_fatal_write(Bench& b) {
   long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(4, 4);
-  b.status_by_tag.clear();
+  b.start(4, 4);
   b.comp_errors = {b.comp_index + 2};
   for (int i = 0; i < 6; ++i) b.post(make_desc(OP_ZEROIZE, 0, 0, 0, uint16_t(0x800 + i)));
   b.doorbell();
@@ -1053,9 +1021,7 @@ void test_fatal_write(Bench& b) {
   TB_CHECK(b.records.size() == 2 && b.read(REG_COMP_COUNT) == 2, "records around the failed write");
   b.check_records(0, 2, 0);
   b.comp_errors.clear();
-  b.write(REG_CTRL, CTRL_SOFT_RESET);
-  b.tail = 0;
-  b.wait_idle();
+  b.soft_reset();
   TB_CHECK((b.read(REG_STATUS) & STATUS_FATAL) == 0 && b.read(REG_COMP_COUNT) == 0, "soft reset after FATAL");
   b.write(REG_IRQ_STATUS, 7);
 }
@@ -1085,11 +1051,7 @@ void test_sweep(Bench& b) {
 // KEYBUS_LOCK forces the key bus on every job and frees key_addr from its check
 void test_lock(Bench& b) {
   long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(3, 4);
-  b.status_by_tag.clear();
-  b.jobs.clear();
+  b.start(3, 4);
   b.slots[1] = {true, 0, 1};
   b.slots[2] = {true, 1, 0};
   // Before the lock: DECAPS follows the slot and a misaligned key_addr is refused
@@ -1127,10 +1089,7 @@ void test_lock(Bench& b) {
 void test_reset_traffic(Bench& b) {
   long& tb_checks = b.tb_checks;
   for (int round = 0; round < 6; ++round) {
-    b.reset();
-    b.wait_sweep();
-    b.configure(3, 3);
-    b.status_by_tag.clear();
+    b.start(3, 3);
     for (int i = 0; i < 8; ++i) b.post(make_desc(OP_ZEROIZE, 0, 0, 0, uint16_t(0x900 + i)));
     b.doorbell();
     b.write(REG_IRQ_ENABLE, 7);
@@ -1165,11 +1124,7 @@ void test_reset_traffic(Bench& b) {
 // their ring order, sequence numbers and addresses across the wrap.
 void test_count_wrap(Bench& b) {
   long& tb_checks = b.tb_checks;
-  b.reset();
-  b.wait_sweep();
-  b.configure(8, 8);
-  b.status_by_tag.clear();
-  b.jobs.clear();
+  b.start(8, 8);
   b.fetch_addrs.clear();
   b.ring_latency_max = 6;
   b.job_length_max = 6;
@@ -1217,10 +1172,7 @@ void test_count_wrap(Bench& b) {
   TB_CHECK(b.read(REG_DESC_HEAD) == (total & 0xFFFF) && b.read(REG_COMP_COUNT) == (total & 0xFFFF) &&
                b.read(REG_DESC_TAIL) == (total & 0xFFFF),
            "counts after the wrap");
-  for (size_t i = 0; i < b.fetch_addrs.size() && i < total; ++i) {
-    uint32_t addr = DESC_BASE + uint32_t(i % 256) * 32;
-    TB_CHECK(b.fetch_addrs[i] == addr, "fetch %zu at 0x%08x, expected 0x%08x", i, b.fetch_addrs[i], addr);
-  }
+  b.check_fetch_addrs(total);
   TB_CHECK(b.jobs.size() == total, "%zu jobs reached the sequencer, expected %u", b.jobs.size(), total);
   b.ring_latency_max = 40;
   b.job_length_max = 40;
