@@ -75,9 +75,14 @@ class Jobs {
     return result;
   }
 
-  JobResult decaps_fresh(int pset, int slot, const ModelKey& key, const char* what) {
+  // A model encapsulation to the key, with m from the generator of the jobs
+  dhk::EncapsResult encaps_fresh(int pset, const ModelKey& key) {
     Bytes m = random_bytes(rng_, 32);
-    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(pset, key.pair.ek, m.data());
+    return dhk::mlkem_encaps(pset, key.pair.ek, m.data());
+  }
+
+  JobResult decaps_fresh(int pset, int slot, const ModelKey& key, const char* what) {
+    dhk::EncapsResult encapsulated = encaps_fresh(pset, key);
     return decaps(pset, slot, encapsulated.c, encapsulated.K, DHK_ST_OK, what);
   }
 

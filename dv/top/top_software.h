@@ -92,15 +92,29 @@ class Software {
     for (uint32_t i = 0; i < (1u << comp_log2); ++i) poison_record(uint16_t(i));
   }
 
+  // IRQ_ENABLE written again with its configured value, to time a register write from its
+  // issue to its acceptance
+  uint64_t write_latency() {
+    uint64_t issued = bench_.cycle;
+    bench_.write_ok(DHK_REG_IRQ_ENABLE, DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK | DHK_IRQ_FATAL_MASK);
+    return bench_.write_accept_cycle - issued;
+  }
+
   void forget_counts() {
     tail = 0;
     comp_head = 0;
   }
 
   // RING ACCESS
+  uint32_t desc_entry(uint16_t number) const {
+    return desc_base + DHK_DESC_BYTES * (number & ((1u << desc_log2) - 1));
+  }
+  uint32_t comp_entry(uint16_t number) const {
+    return comp_base + DHK_COMP_BYTES * (number & ((1u << comp_log2) - 1));
+  }
+
   uint16_t post(const Descriptor& desc) {
-    uint32_t entry = desc_base + DHK_DESC_BYTES * (tail & ((1u << desc_log2) - 1));
-    bench_.mem->write_bytes(entry, desc.bytes());
+    bench_.mem->write_bytes(desc_entry(tail), desc.bytes());
     return tail++;
   }
 
@@ -116,14 +130,10 @@ class Software {
   uint16_t comp_count() { return uint16_t(bench_.read(DHK_REG_COMP_COUNT)); }
 
   // A stale entry must never read as a fresh OK record.
-  void poison_record(uint16_t number) {
-    uint32_t entry = comp_base + DHK_COMP_BYTES * (number & ((1u << comp_log2) - 1));
-    bench_.mem->write_bytes(entry, Bytes(DHK_COMP_BYTES, 0xEE));
-  }
+  void poison_record(uint16_t number) { bench_.mem->write_bytes(comp_entry(number), Bytes(DHK_COMP_BYTES, 0xEE)); }
 
   Record record_at(uint16_t number) {
-    uint32_t entry = comp_base + DHK_COMP_BYTES * (number & ((1u << comp_log2) - 1));
-    return Record::parse(bench_.mem->read_bytes(entry, DHK_COMP_BYTES));
+    return Record::parse(bench_.mem->read_bytes(comp_entry(number), DHK_COMP_BYTES));
   }
 
   std::vector<Record> collect() {

@@ -1,8 +1,11 @@
 #pragma once
 
+#include <algorithm>
 #include <chrono>
 #include <cstdio>
+#include <cstring>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "tb_check.h"
@@ -56,6 +59,33 @@ inline void begin_case(const std::string& test, const std::string& name) {
   print_case_time();
   tb::begin_case(test, name);
   case_clock() = {test + ":" + name, std::chrono::steady_clock::now(), true};
+}
+
+// CASE SELECTION
+// +cases=TEXT keeps the cases whose name contains TEXT. +shard=K/N then keeps every Nth case
+// from case K, so that N processes share one matrix.
+template <typename Case, typename Name>
+std::vector<Case> select_cases(std::vector<Case> cases, int argc, char** argv, Name name) {
+  for (int i = 1; i < argc; ++i) {
+    if (std::strncmp(argv[i], "+cases=", 7) != 0) continue;
+    std::string text = argv[i] + 7;
+    cases.erase(std::remove_if(cases.begin(), cases.end(),
+                               [&](const Case& c) { return name(c).find(text) == std::string::npos; }),
+                cases.end());
+  }
+  for (int i = 1; i < argc; ++i) {
+    unsigned shard = 0, shards = 1;
+    if (std::sscanf(argv[i], "+shard=%u/%u", &shard, &shards) != 2 || shards == 0) continue;
+    std::vector<Case> part;
+    for (size_t k = shard; k < cases.size(); k += shards) part.push_back(cases[k]);
+    cases = part;
+  }
+  return cases;
+}
+
+template <typename Case>
+std::vector<Case> select_cases(std::vector<Case> cases, int argc, char** argv) {
+  return select_cases(std::move(cases), argc, argv, [](const Case& c) { return c.name(); });
 }
 
 inline int finish(const char* name, long checks) {

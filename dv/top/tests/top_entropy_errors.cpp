@@ -430,18 +430,7 @@ std::vector<ErrorCase> cases() {
 
 TOP_TEST(top_entropy_errors) {
   EntropyErrorTest test(argc, argv);
-  std::vector<ErrorCase> list = cases();
-
-  // +cases=TEXT runs only the cases whose name contains TEXT
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+cases=", 7) != 0) continue;
-    std::string text = argv[i] + 7;
-    std::vector<ErrorCase> kept;
-    for (const ErrorCase& c : list) {
-      if (c.name().find(text) != std::string::npos) kept.push_back(c);
-    }
-    list = kept;
-  }
+  std::vector<ErrorCase> list = select_cases(cases(), argc, argv);
   std::vector<std::string> names = {"sweep_and_import"};
   for (const ErrorCase& c : list) names.push_back(c.name());
   tb::plan_cases("top_entropy_errors", names);

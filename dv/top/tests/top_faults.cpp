@@ -203,9 +203,7 @@ class FaultTest {
 
   void start() {
     sw.power_up_and_configure([this] { ports.reset(); });
-    uint64_t issued = bench.cycle;
-    bench.write_ok(DHK_REG_IRQ_ENABLE, DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK | DHK_IRQ_FATAL_MASK);
-    lite_latency = bench.write_accept_cycle - issued;
+    lite_latency = sw.write_latency();
     TB_CHECK(stores.found(), "keyslot stores not found among the public signals");
     TB_CHECK(lane_probes_found(), "lane command probes of dhk_seq not found among the public signals");
   }
@@ -266,8 +264,7 @@ class FaultTest {
         break;
       case Op::DECAPS: {
         const ModelKey& key = home[size_t(target_slot(c))];
-        Bytes m = random_bytes(jobs.rng(), 32);
-        dhk::EncapsResult encapsulated = dhk::mlkem_encaps(c.pset, key.pair.ek, m.data());
+        dhk::EncapsResult encapsulated = jobs.encaps_fresh(c.pset, key);
         job.c = encapsulated.c;
         job.expected_k = encapsulated.K;
         d.in_addr = CT_AREA + 0x40000;
@@ -285,13 +282,6 @@ class FaultTest {
     return job;
   }
 
-  uint32_t desc_entry(uint16_t number) const {
-    return sw.desc_base + DHK_DESC_BYTES * (number & ((1u << sw.desc_log2) - 1));
-  }
-  uint32_t comp_entry(uint16_t number) const {
-    return sw.comp_base + DHK_COMP_BYTES * (number & ((1u << sw.comp_log2) - 1));
-  }
-
   static std::string profile_key(const FaultCase& c) {
     return std::string(op_name(c.op)) + std::to_string(c.pset) + (c.keybus ? "kb" : "");
   }
@@ -300,10 +290,10 @@ class FaultTest {
     Profile prof;
     auto rel = [&](uint64_t cycle) { return cycle ? cycle - doorbell : 0; };
     const Descriptor& d = job.desc;
-    uint32_t entry = desc_entry(number);
+    uint32_t entry = sw.desc_entry(number);
     prof.fetch = rel(ports.first(from, PortEvent::AR, entry, entry + 32));
     prof.fetch_data = rel(ports.first(from, PortEvent::R_LAST, entry, entry + 32));
-    uint32_t rec = comp_entry(number);
+    uint32_t rec = sw.comp_entry(number);
     prof.record = rel(ports.first(from, PortEvent::AW, rec, rec + 16));
     prof.record_response = rel(ports.first(from, PortEvent::B, rec, rec + 16));
     if (job.out_size) {
@@ -491,11 +481,11 @@ class FaultTest {
     uint32_t lo = 0;
     uint32_t size = 0;
     switch (c.phase) {
-      case Phase::FETCH: lo = desc_entry(number); size = 32; break;
+      case Phase::FETCH: lo = sw.desc_entry(number); size = 32; break;
       case Phase::LOAD: lo = job.desc.in_addr; size = job.in_size; break;
       case Phase::OUTPUT: lo = job.desc.out_addr; size = job.out_size; break;
       case Phase::KBURST: lo = job.desc.key_addr; size = 32; break;
-      case Phase::COMPLETION: lo = comp_entry(number); size = 16; break;
+      case Phase::COMPLETION: lo = sw.comp_entry(number); size = 16; break;
       default: break;
     }
     // The burst that holds the middle byte of the buffer
@@ -664,7 +654,7 @@ class FaultTest {
       }
       TB_CHECK(event_cycle >= lo && event_cycle <= hi, "%s: event at cycle %lu, outside the phase (%lu to %lu)",
                what, (unsigned long)event_cycle, (unsigned long)lo, (unsigned long)hi);
-      uint64_t fetch_now = ports.first(events_before, PortEvent::AR, desc_entry(number), desc_entry(number) + 32);
+      uint64_t fetch_now = ports.first(events_before, PortEvent::AR, sw.desc_entry(number), sw.desc_entry(number) + 32);
       TB_CHECK(c.event == Event::RST_N || (fetch_now && fetch_now - doorbell == prof.fetch),
                "%s: descriptor fetch at another cycle than in the clean run", what);
     }
@@ -945,24 +935,7 @@ std::vector<FaultCase> matrix() {
 
 TOP_TEST(top_faults) {
   FaultTest test(argc, argv);
-  std::vector<FaultCase> cases = matrix();
-
-  // +cases=TEXT runs only the cases whose name contains TEXT
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+cases=", 7) != 0) continue;
-    std::string text = argv[i] + 7;
-    cases.erase(std::remove_if(cases.begin(), cases.end(),
-                               [&](const FaultCase& c) { return c.name().find(text) == std::string::npos; }),
-                cases.end());
-  }
-  // +shard=K/N runs every Nth case from case K, so N processes share the matrix
-  for (int i = 1; i < argc; ++i) {
-    unsigned shard = 0, shards = 1;
-    if (std::sscanf(argv[i], "+shard=%u/%u", &shard, &shards) != 2 || shards == 0) continue;
-    std::vector<FaultCase> part;
-    for (size_t k = shard; k < cases.size(); k += shards) part.push_back(cases[k]);
-    cases = part;
-  }
+  std::vector<FaultCase> cases = select_cases(matrix(), argc, argv);
   std::vector<std::string> names;
   for (const FaultCase& c : cases) names.push_back(c.name());
   tb::plan_cases("top_faults", names);

@@ -92,9 +92,7 @@ class MeetTest {
   // SET-UP
   void start() {
     sw.power_up_and_configure([this] { ports.reset(); });
-    uint64_t issued = bench.cycle;
-    bench.write_ok(DHK_REG_IRQ_ENABLE, ALL_IRQ);
-    lite_latency = bench.write_accept_cycle - issued;
+    lite_latency = sw.write_latency();
     bench.keybus->mode = Mode::ALWAYS;
     restore({0, 1, 2, 3});
     uint32_t status = sw.status();
@@ -127,12 +125,6 @@ class MeetTest {
   }
 
   // RING ENTRIES
-  uint32_t desc_entry(uint16_t number) const {
-    return sw.desc_base + DHK_DESC_BYTES * (number & ((1u << sw.desc_log2) - 1));
-  }
-  uint32_t comp_entry(uint16_t number) const {
-    return sw.comp_base + DHK_COMP_BYTES * (number & ((1u << sw.comp_log2) - 1));
-  }
   uint32_t comp_ring_end() const { return sw.comp_base + (DHK_COMP_BYTES << sw.comp_log2); }
 
   // Record write responses seen in a window of cycles.
@@ -293,7 +285,7 @@ class MeetTest {
   void check_queued_together(size_t from, const std::vector<Planned>& list, const char* what) {
     uint64_t last_fetch = 0;
     for (const auto& p : list) {
-      uint32_t entry = desc_entry(p.number);
+      uint32_t entry = sw.desc_entry(p.number);
       last_fetch = std::max(last_fetch, ports.first(from, PortEvent::R_LAST, entry, entry + DHK_DESC_BYTES));
     }
     uint64_t first_record = ports.first(from, PortEvent::B, sw.comp_base, comp_ring_end());
@@ -583,7 +575,7 @@ class MeetTest {
     restore({3});
     wait_idle();
     Planned early = decaps_of(3, held[3]);
-    uint32_t entry = desc_entry(sw.tail);
+    uint32_t entry = sw.desc_entry(sw.tail);
     bench.mem->write_bytes(entry, early.desc.bytes());
     size_t issues_before = read_issues.size();
     uint16_t head = uint16_t(bench.read(DHK_REG_DESC_HEAD));
@@ -737,7 +729,7 @@ class MeetTest {
       size_t from = ports.size();
       uint64_t doorbell = sw.doorbell();
       bench.wait_for([&] { return sw.comp_count() == uint16_t(setter[0].number + 1); }, JOB_LIMIT, "the record");
-      uint32_t entry = comp_entry(setter[0].number);
+      uint32_t entry = sw.comp_entry(setter[0].number);
       if (attempt == 0) lead = int64_t(ports.first(from, PortEvent::B, entry, entry + DHK_COMP_BYTES) - doorbell);
       check_records(sw.collect(), setter, what);
       wait_idle();
@@ -756,7 +748,7 @@ class MeetTest {
       bench.write(DHK_REG_IRQ_STATUS, causes);
       uint64_t accepted = bench.write_accept_cycle;
       bench.wait_for([&] { return sw.comp_count() == uint16_t(job[0].number + 1); }, JOB_LIMIT, "the record");
-      entry = comp_entry(job[0].number);
+      entry = sw.comp_entry(job[0].number);
       uint64_t record = ports.first(from, PortEvent::B, entry, entry + DHK_COMP_BYTES);
       std::printf("%s: attempt %d, clear at cycle %lu, record response at %lu\n", what, attempt,
                   (unsigned long)accepted, (unsigned long)record);
@@ -884,7 +876,7 @@ class MeetTest {
     sw.doorbell();
     list.push_back(later);
     finish_jobs(list, what);
-    uint64_t ninth = issue_of(desc_entry(list[8].number), issues_before);
+    uint64_t ninth = issue_of(sw.desc_entry(list[8].number), issues_before);
     TB_CHECK(ninth > abort, "%s: the ninth descriptor was taken at cycle %lu, the abort took effect at %lu", what,
              (unsigned long)ninth, (unsigned long)abort);
     TB_CHECK(!slot_is_valid(0), "%s: slot 0 still valid after the ZEROIZE taken after the abort", what);
@@ -903,7 +895,7 @@ class MeetTest {
     std::vector<Planned> list = {decaps_of(3, held[3], DHK_ST_ABORTED)};
     post(list);
     bench.mem->clear_written();
-    uint32_t entry = desc_entry(list[0].number);
+    uint32_t entry = sw.desc_entry(list[0].number);
     size_t issues_before = read_issues.size();
     size_t from = ports.size();
     sw.doorbell();
@@ -951,7 +943,7 @@ class MeetTest {
     between.number = sw.post(between.desc);
     size_t issues_before = read_issues.size();
     sw.doorbell();
-    uint32_t entry = desc_entry(between.number);
+    uint32_t entry = sw.desc_entry(between.number);
     bench.wait_for([&] { return issue_of(entry, issues_before) != 0; }, 400, "descriptor taken during the abort");
     uint64_t second = write_ctrl(DHK_CTRL_ABORT_MASK | (0x1u << DHK_CTRL_ZEROIZE_SHIFT));
     list.push_back(between);
@@ -1060,7 +1052,7 @@ class MeetTest {
     post(list);
     bench.mem->clear_written();
     sw.clear_irq();
-    uint32_t entry = comp_entry(list[0].number);
+    uint32_t entry = sw.comp_entry(list[0].number);
     bench.mem->write_error_rule = [entry](const tb::AxiTxn& txn) -> uint8_t {
       return txn.addr == entry ? AXI_SLVERR : 0;
     };
@@ -1083,7 +1075,7 @@ class MeetTest {
     sw.doorbell();
     bench.ticks(1000);
     TB_CHECK(uint16_t(bench.read(DHK_REG_DESC_TAIL)) == sw.tail &&
-                 issue_of(desc_entry(late.number), issues_before) == 0 && sw.comp_count() == sw.comp_head,
+                 issue_of(sw.desc_entry(late.number), issues_before) == 0 && sw.comp_count() == sw.comp_head,
              "%s: a doorbell in FATAL was not recorded, or a descriptor was taken", what);
     write_ctrl(DHK_CTRL_SOFT_RESET_MASK);
     wait_idle();
@@ -1224,7 +1216,7 @@ class MeetTest {
     bench.wait_for([&] { return bench.keybus->offering(); }, JOB_LIMIT, "key-bus offer");
     Planned bad = refused();
     bad.number = sw.post(bad.desc);
-    uint32_t entry = desc_entry(bad.number);
+    uint32_t entry = sw.desc_entry(bad.number);
     bench.mem->read_error_rule = [entry](const tb::AxiTxn& txn) -> uint8_t {
       return txn.addr == entry ? AXI_SLVERR : 0;
     };
@@ -1368,22 +1360,7 @@ TOP_TEST(top_meet) {
       {"keybus_lock_meets_queued_decaps", [&] { test.keybus_lock_meets_queued_decaps(); }},
   };
 
-  // +cases=TEXT runs only the cases whose name contains TEXT
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+cases=", 7) != 0) continue;
-    std::string text = argv[i] + 7;
-    cases.erase(std::remove_if(cases.begin(), cases.end(),
-                               [&](const Case& c) { return std::string(c.name).find(text) == std::string::npos; }),
-                cases.end());
-  }
-  // +shard=K/N runs every Nth case from case K
-  for (int i = 1; i < argc; ++i) {
-    unsigned shard = 0, shards = 1;
-    if (std::sscanf(argv[i], "+shard=%u/%u", &shard, &shards) != 2 || shards == 0) continue;
-    std::vector<Case> part;
-    for (size_t k = shard; k < cases.size(); k += shards) part.push_back(cases[k]);
-    cases = part;
-  }
+  cases = select_cases(cases, argc, argv, [](const Case& c) { return std::string(c.name); });
   std::vector<std::string> names;
   for (const Case& c : cases) names.push_back(c.name);
   bench.plan(names);

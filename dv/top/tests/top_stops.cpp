@@ -191,9 +191,7 @@ class StopTest {
     bench.begin_case("sweep_and_import");
     forcing.release();
     sw.power_up_and_configure([this] { ports.reset(); });
-    uint64_t issued = bench.cycle;
-    bench.write_ok(DHK_REG_IRQ_ENABLE, DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK | DHK_IRQ_FATAL_MASK);
-    lite_latency = bench.write_accept_cycle - issued;
+    lite_latency = sw.write_latency();
     TB_CHECK(stores.found(), "keyslot stores not found among the public signals");
     TB_CHECK(forcing.found(), "forceable chunk buses or candidates not found (dhk_rng '%s', dhk_xof '%s')",
              forcing.rng_scope.c_str(), forcing.xof_scope.c_str());
@@ -257,8 +255,7 @@ class StopTest {
         break;
       case Op::DECAPS: {
         const ModelKey& key = home[d.slot];
-        Bytes m = random_bytes(jobs.rng(), 32);
-        dhk::EncapsResult encapsulated = dhk::mlkem_encaps(pset, key.pair.ek, m.data());
+        dhk::EncapsResult encapsulated = jobs.encaps_fresh(pset, key);
         job.c = encapsulated.c;
         job.expected_k = encapsulated.K;
         d.in_addr = CT_AREA + 0x70000;
@@ -271,13 +268,6 @@ class StopTest {
     }
     if (d.key_addr) bench.mem->write_bytes(d.key_addr, Bytes(32, 0x5A));
     return job;
-  }
-
-  uint32_t desc_entry(uint16_t number) const {
-    return sw.desc_base + DHK_DESC_BYTES * (number & ((1u << sw.desc_log2) - 1));
-  }
-  uint32_t comp_entry(uint16_t number) const {
-    return sw.comp_base + DHK_COMP_BYTES * (number & ((1u << sw.comp_log2) - 1));
   }
 
   // CLEAN RUN
@@ -302,14 +292,14 @@ class StopTest {
     auto rel = [&](uint64_t cycle) { return cycle ? cycle - result.doorbell_cycle : 0; };
     uint16_t number = uint16_t(sw.comp_head - 1);
     const Descriptor& d = job.desc;
-    prof.fetch = rel(ports.first(from, PortEvent::AR, desc_entry(number), desc_entry(number) + 32));
-    prof.fetch_data = rel(ports.first(from, PortEvent::R_LAST, desc_entry(number), desc_entry(number) + 32));
+    prof.fetch = rel(ports.first(from, PortEvent::AR, sw.desc_entry(number), sw.desc_entry(number) + 32));
+    prof.fetch_data = rel(ports.first(from, PortEvent::R_LAST, sw.desc_entry(number), sw.desc_entry(number) + 32));
     uint64_t input = job.in_size ? ports.first(from, PortEvent::AR, d.in_addr, d.in_addr + job.in_size) : 0;
     uint64_t word = ports.first(from, PortEvent::ES_WORD);
     prof.load_first = rel(input && (!word || input < word) ? input : word);
     if (d.key_addr) prof.k_burst = rel(ports.first(from, PortEvent::AW, d.key_addr, d.key_addr + 32));
-    prof.record = rel(ports.first(from, PortEvent::AW, comp_entry(number), comp_entry(number) + 16));
-    prof.record_response = rel(ports.first(from, PortEvent::B, comp_entry(number), comp_entry(number) + 16));
+    prof.record = rel(ports.first(from, PortEvent::AW, sw.comp_entry(number), sw.comp_entry(number) + 16));
+    prof.record_response = rel(ports.first(from, PortEvent::B, sw.comp_entry(number), sw.comp_entry(number) + 16));
     prof.cbd_draws = cbd_count - cbd_before;
     prof.residue_draws = residue_count - residue_before;
     prof.coefs = coef_count - coef_before;
@@ -758,24 +748,7 @@ std::vector<StopCase> matrix(int abort_points, int reset_points) {
 
 TOP_TEST(top_stops) {
   StopTest test(argc, argv);
-  std::vector<StopCase> cases = matrix(8, 2);
-
-  // +cases=TEXT runs only the cases whose name contains TEXT
-  for (int i = 1; i < argc; ++i) {
-    if (std::strncmp(argv[i], "+cases=", 7) != 0) continue;
-    std::string text = argv[i] + 7;
-    cases.erase(std::remove_if(cases.begin(), cases.end(),
-                               [&](const StopCase& c) { return c.name().find(text) == std::string::npos; }),
-                cases.end());
-  }
-  // +shard=K/N runs every Nth case from case K
-  for (int i = 1; i < argc; ++i) {
-    unsigned shard = 0, shards = 1;
-    if (std::sscanf(argv[i], "+shard=%u/%u", &shard, &shards) != 2 || shards == 0) continue;
-    std::vector<StopCase> part;
-    for (size_t k = shard; k < cases.size(); k += shards) part.push_back(cases[k]);
-    cases = part;
-  }
+  std::vector<StopCase> cases = select_cases(matrix(8, 2), argc, argv);
   std::vector<std::string> names = {"sweep_and_import"};
   for (const StopCase& c : cases) names.push_back(c.name());
   test.bench.plan(names);
