@@ -270,4 +270,40 @@ inline std::vector<tb::AxiTxn> job_writes(Bench& bench, const Software& sw, size
   return out;
 }
 
+// PROBED TEST
+// A test of single jobs whose unit ports are followed while counting is set.
+class ProbedTest {
+ public:
+  ProbedTest(const char* name, int argc, char** argv, uint64_t watchdog)
+      : bench(name, argc, argv, watchdog), tb_checks(bench.tb_checks), sw(bench), signals(bench.context()),
+        probes(signals) {
+    bench.monitors.push_back([this] {
+      if (counting && bench.top->i_rst_n) probes.step();
+    });
+  }
+
+  Bench bench;
+  long& tb_checks;
+  Software sw;
+  Signals signals;
+  KemProbes probes;
+  bool counting = false;
+
+  void start() {
+    sw.power_up_and_configure();
+    TB_CHECK(probes.found(), "unit ports not found by their documented names: %s", probes.describe().c_str());
+  }
+
+  // The seed of the single MK_G of the job, share by share
+  void check_g_seed(const std::array<Bytes, SHARES>& shares, const char* seed, const char* name) {
+    TB_CHECK(probes.g_seeds.size() == 1, "%s: %zu MK_G commands, expected one", name, probes.g_seeds.size());
+    if (probes.g_seeds.empty()) return;
+    for (int share = 0; share < SHARES; ++share) {
+      TB_CHECK(probes.g_seeds[0][size_t(share)] == shares[size_t(share)],
+               "%s: share %d of %s on dhk_mkeccak i_seed differs from share group %d of the entropy log", name, share,
+               seed, share);
+    }
+  }
+};
+
 }  // namespace top

@@ -27,32 +27,12 @@ struct Position {
   int denominator;
 };
 
-class EncapsTest {
+class EncapsTest : public ProbedTest {
  public:
-  EncapsTest(int argc, char** argv)
-      : bench("top_encaps", argc, argv, WATCHDOG),
-        tb_checks(bench.tb_checks),
-        sw(bench),
-        signals(bench.context()),
-        probes(signals) {
-    bench.monitors.push_back([this] {
-      if (counting && bench.top->i_rst_n) probes.step();
-    });
-  }
+  EncapsTest(int argc, char** argv) : ProbedTest("top_encaps", argc, argv, WATCHDOG) {}
 
-  Bench bench;
-  long& tb_checks;
-  Software sw;
-  Signals signals;
-  KemProbes probes;
-  bool counting = false;
   uint16_t tag = 0x2000;
   uint32_t buffer = 0;
-
-  void start() {
-    sw.power_up_and_configure();
-    TB_CHECK(probes.found(), "unit ports not found by their documented names: %s", probes.describe().c_str());
-  }
 
   Descriptor descriptor(int pset, uint32_t policy, const Bytes& ek) {
     Descriptor desc;
@@ -125,14 +105,7 @@ class EncapsTest {
              probes.share_range_errors());
 
     // m, each share in its own domain, and G(m || H(ek))
-    TB_CHECK(probes.g_seeds.size() == 1, "%s: %zu MK_G commands, expected one", name, probes.g_seeds.size());
-    if (!probes.g_seeds.empty()) {
-      for (int share = 0; share < SHARES; ++share) {
-        TB_CHECK(probes.g_seeds[0][size_t(share)] == draw.shares[0][size_t(share)],
-                 "%s: share %d of m on dhk_mkeccak i_seed differs from share group %d of the entropy log", name,
-                 share, share);
-      }
-    }
+    check_g_seed(draw.shares[0], "m", name);
     TB_CHECK(KemProbes::contains(probes.key_low_values, trace.K) &&
                  KemProbes::contains(probes.key_high_values, trace.r),
              "%s: K or r not seen on dhk_mkeccak o_key_low and o_key_high", name);

@@ -31,32 +31,12 @@ struct KeyGenRun {
   uint64_t bits_generated = 0;
 };
 
-class KeyGenTest {
+class KeyGenTest : public ProbedTest {
  public:
-  KeyGenTest(int argc, char** argv)
-      : bench("top_keygen", argc, argv, WATCHDOG),
-        tb_checks(bench.tb_checks),
-        sw(bench),
-        signals(bench.context()),
-        probes(signals) {
-    bench.monitors.push_back([this] {
-      if (counting && bench.top->i_rst_n) probes.step();
-    });
-  }
+  KeyGenTest(int argc, char** argv) : ProbedTest("top_keygen", argc, argv, WATCHDOG) {}
 
-  Bench bench;
-  long& tb_checks;
-  Software sw;
-  Signals signals;
-  KemProbes probes;
-  bool counting = false;
   uint16_t tag = 0x1000;
   uint32_t buffer = 0;
-
-  void start() {
-    sw.power_up_and_configure();
-    TB_CHECK(probes.found(), "unit ports not found by their documented names: %s", probes.describe().c_str());
-  }
 
   // KEYGEN into a slot, with every probe running and the seeds rebuilt from the entropy log.
   KeyGenRun keygen(int pset, int slot, uint32_t policy, const std::string& what) {
@@ -121,14 +101,7 @@ class KeyGenTest {
              probes.share_range_errors());
 
     // Seed shares, each in its own domain: d into dhk_mkeccak, z into dhk_keyslot
-    TB_CHECK(probes.g_seeds.size() == 1, "%s: %zu MK_G commands, expected one", name, probes.g_seeds.size());
-    if (!probes.g_seeds.empty()) {
-      for (int share = 0; share < SHARES; ++share) {
-        TB_CHECK(probes.g_seeds[0][size_t(share)] == run.draw.shares[0][size_t(share)],
-                 "%s: share %d of d on dhk_mkeccak i_seed differs from share group %d of the entropy log", name,
-                 share, share);
-      }
-    }
+    check_g_seed(run.draw.shares[0], "d", name);
     TB_CHECK(probes.z_words.size() == SEED_WORDS, "%s: %zu z words on dhk_keyslot i_word_sh, expected 8", name,
              probes.z_words.size());
     if (probes.z_words.size() == SEED_WORDS) {
