@@ -3,13 +3,17 @@
 #include <algorithm>
 #include <array>
 #include <cstdint>
+#include <random>
 #include <set>
 #include <string>
 #include <vector>
 
 #include "dhk_model.h"
 #include "top_bench.h"
+#include "top_jobs.h"
+#include "top_keys.h"
 #include "top_probe.h"
+#include "top_software.h"
 
 namespace top {
 
@@ -165,5 +169,138 @@ class BoundaryProbes {
     stream.coef = signals.find(scope, coef);
   }
 };
+
+// SHARE STREAMS OF DECAPS
+// s-hat out of dhk_keyslot, the dhk_cbd outputs and m' out of dhk_decode, every share kept.
+struct ShareProbes {
+  explicit ShareProbes(const Signals& signals) {
+    keyslot = signals.outermost_scope({"o_s_valid", "o_s", "i_key_valid", "i_key", "o_key_mem_valid", "o_key_mem"});
+    decode = signals.outermost_scope({"o_bit_valid", "o_bit", "o_msg_valid", "o_msg", "i_coef_valid", "i_coef"});
+    cbd = signals.outermost_scope({"i_lane_valid", "i_lane", "i_bit_valid", "o_coef_valid", "o_coef", "i_res"});
+    secret.valid = signals.find(keyslot, "o_s_valid");
+    secret.coef = signals.find(keyslot, "o_s");
+    secret.keep_shares = true;
+    noise.valid = signals.find(cbd, "o_coef_valid");
+    noise.coef = signals.find(cbd, "o_coef");
+    noise.keep_shares = true;
+    msg_valid = signals.find(decode, "o_msg_valid");
+    msg = signals.find(decode, "o_msg");
+  }
+
+  bool found() const { return secret.found() && noise.found() && msg_valid.found() && msg.found(); }
+
+  std::string keyslot, decode, cbd;
+  SignalRef msg_valid, msg;
+
+  // One job's worth of shares
+  CoefStream secret;  // s-hat from dhk_keyslot
+  CoefStream noise;   // dhk_cbd output
+  std::vector<std::array<Bytes, 3>> messages;
+
+  long range_errors() const { return secret.share_range_errors + noise.share_range_errors; }
+
+  void clear() {
+    secret.clear();
+    noise.clear();
+    messages.clear();
+  }
+
+  void step() {
+    secret.step();
+    noise.step();
+    if (!msg_valid.value()) return;
+    std::array<Bytes, 3> shares;
+    for (size_t share = 0; share < 3; ++share) {
+      for (size_t j = 0; j < 32; ++j) shares[share].push_back(uint8_t(field(msg, 256 * share + 8 * j, 8)));
+    }
+    messages.push_back(shares);
+  }
+};
+
+inline Bytes xor_shares(const std::array<Bytes, 3>& shares) {
+  Bytes out(shares[0].size(), 0);
+  for (const Bytes& share : shares) {
+    for (size_t j = 0; j < out.size(); ++j) out[j] ^= share[j];
+  }
+  return out;
+}
+
+inline bool holds(const std::vector<dhk::Poly>& polys, const dhk::Poly& poly) {
+  return std::find(polys.begin(), polys.end(), poly) != polys.end();
+}
+
+// FIXED SECRET
+// A dk whose s-hat is one value everywhere, and one c. H(ek) covers only ek, so the engine
+// accepts the changed dk, and every use of the slot samples new shares of one secret.
+struct FixedSecret {
+  int slot = 0;
+  Bytes dk, c, k;
+  dhk::DecapsTrace trace;
+  dhk::Poly message{};
+};
+
+inline FixedSecret fixed_secret(const ModelKey& key, int pset, int slot, uint16_t s_value, std::mt19937_64& rng) {
+  FixedSecret fixed;
+  fixed.slot = slot;
+  fixed.dk = key.pair.dk;
+  for (size_t i = 0; i < size_t(256) * size_t(dhk::params(pset).k); ++i) put12(fixed.dk, 0, i, s_value);
+  Bytes m = random_bytes(rng, 32);
+  fixed.c = dhk::mlkem_encaps(pset, key.pair.ek, m.data()).c;
+  fixed.k = dhk::mlkem_decaps(pset, fixed.dk, fixed.c, &fixed.trace);
+  for (int i = 0; i < dhk::N; ++i) {
+    fixed.message[size_t(i)] = dhk::decompress(fixed.trace.m_prime[size_t(i / 8)] >> (i % 8) & 1, 1);
+  }
+  return fixed;
+}
+
+struct FixedDecaps {
+  bool message_ok = false;
+  bool offered = false;
+  long value_errors = 0;  // s-hat coefficients that recombine to another value
+};
+
+// One DECAPS of the fixed secret under the key bus. The recombined values are checked against
+// the model, so that the share samples are known to be of the right secret.
+inline FixedDecaps run_fixed_decaps(Bench& bench, Software& sw, Jobs& jobs, ShareProbes& probes,
+                                    const FixedSecret& fixed, int pset, uint16_t s_value, int job,
+                                    const std::string& label, uint64_t limit) {
+  long& tb_checks = bench.tb_checks;
+  const int k = dhk::params(pset).k;
+  Descriptor desc;
+  desc.opcode = DHK_OP_DECAPS;
+  desc.pset = uint32_t(pset);
+  desc.slot = uint32_t(fixed.slot);
+  desc.tag = jobs.next_tag();
+  desc.in_addr = CT_AREA;
+  desc.key_addr = K_AREA;
+  bench.mem->write_bytes(desc.in_addr, fixed.c);
+  size_t offers_before = bench.keybus->offers().size();
+  probes.clear();
+  JobResult result = sw.run(desc, limit);
+  TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "%s: status %s", label.c_str(),
+           status_name(result.record.status));
+
+  FixedDecaps out;
+  TB_CHECK(probes.range_errors() == 0, "DECAPS %d: %ld shares at or above q", job, probes.range_errors());
+  TB_CHECK(probes.secret.values.size() == size_t(256 * k), "DECAPS %d: %zu s-hat coefficients on o_s, expected %d",
+           job, probes.secret.values.size(), 256 * k);
+  for (uint16_t value : probes.secret.values) out.value_errors += value != s_value;
+  out.message_ok = probes.messages.size() == 1 && xor_shares(probes.messages.front()) == fixed.trace.m_prime;
+  TB_CHECK(out.message_ok, "DECAPS %d: %zu messages from dhk_decode, or m' differs from the model", job,
+           probes.messages.size());
+  TB_CHECK(probes.noise.polys.size() == size_t(2 * k + 2), "DECAPS %d: %zu polynomials from dhk_cbd, expected %d",
+           job, probes.noise.polys.size(), 2 * k + 2);
+  bool noise_ok = holds(probes.noise.polys, fixed.trace.e2) && holds(probes.noise.polys, fixed.message);
+  for (int j = 0; j < k; ++j) {
+    noise_ok = noise_ok && holds(probes.noise.polys, fixed.trace.r_vec[size_t(j)]) &&
+               holds(probes.noise.polys, fixed.trace.e1[size_t(j)]);
+  }
+  TB_CHECK(noise_ok, "DECAPS %d: r, e1, e2 or Decompress_1(m') missing from dhk_cbd o_coef", job);
+  const auto& offers = bench.keybus->offers();
+  out.offered = offers.size() == offers_before + 1 && offers.back().taken && offers.back().key == fixed.k &&
+                offers.back().tag == desc.tag;
+  TB_CHECK(out.offered, "DECAPS %d: no offer with the model's K and the job tag", job);
+  return out;
+}
 
 }  // namespace top

@@ -448,83 +448,6 @@ void self_check(long& tb_checks, uint64_t seed) {
   }
 }
 
-// PROBES
-struct PairProbes {
-  explicit PairProbes(const Signals& signals) {
-    keyslot = signals.outermost_scope({"o_s_valid", "o_s", "i_key_valid", "i_key", "o_key_mem_valid", "o_key_mem"});
-    decode = signals.outermost_scope({"o_bit_valid", "o_bit", "o_msg_valid", "o_msg", "i_coef_valid", "i_coef"});
-    cbd = signals.outermost_scope({"i_lane_valid", "i_lane", "i_bit_valid", "o_coef_valid", "o_coef", "i_res"});
-    secret.valid = signals.find(keyslot, "o_s_valid");
-    secret.coef = signals.find(keyslot, "o_s");
-    secret.keep_shares = true;
-    noise.valid = signals.find(cbd, "o_coef_valid");
-    noise.coef = signals.find(cbd, "o_coef");
-    noise.keep_shares = true;
-    msg_valid = signals.find(decode, "o_msg_valid");
-    msg = signals.find(decode, "o_msg");
-  }
-
-  bool found() const { return secret.found() && noise.found() && msg_valid.found() && msg.found(); }
-
-  std::string keyslot, decode, cbd;
-  SignalRef msg_valid, msg;
-  CoefStream secret;  // s-hat
-  CoefStream noise;   // CBD outputs
-  std::vector<std::array<Bytes, 3>> messages;
-
-  void clear() {
-    secret.clear();
-    noise.clear();
-    messages.clear();
-  }
-
-  void step() {
-    secret.step();
-    noise.step();
-    if (!msg_valid.value()) return;
-    std::array<Bytes, 3> shares;
-    for (size_t share = 0; share < 3; ++share) {
-      for (size_t j = 0; j < 32; ++j) shares[share].push_back(uint8_t(field(msg, 256 * share + 8 * j, 8)));
-    }
-    messages.push_back(shares);
-  }
-};
-
-Bytes xor_shares(const std::array<Bytes, 3>& shares) {
-  Bytes out(shares[0].size(), 0);
-  for (const Bytes& share : shares) {
-    for (size_t j = 0; j < out.size(); ++j) out[j] ^= share[j];
-  }
-  return out;
-}
-
-bool holds(const std::vector<dhk::Poly>& polys, const dhk::Poly& poly) {
-  return std::find(polys.begin(), polys.end(), poly) != polys.end();
-}
-
-// One fixed secret: a dk whose s-hat is one value everywhere, and one c. H(ek) covers only ek,
-// so the engine accepts the changed dk.
-struct FixedSecret {
-  int slot = 0;
-  Bytes dk, c, k;
-  dhk::DecapsTrace trace;
-  dhk::Poly message{};
-};
-
-FixedSecret fixed_secret(const ModelKey& key, int slot, uint16_t s_value, std::mt19937_64& rng) {
-  FixedSecret fixed;
-  fixed.slot = slot;
-  fixed.dk = key.pair.dk;
-  for (size_t i = 0; i < size_t(256) * size_t(dhk::params(PSET).k); ++i) put12(fixed.dk, 0, i, s_value);
-  Bytes m = random_bytes(rng, 32);
-  fixed.c = dhk::mlkem_encaps(PSET, key.pair.ek, m.data()).c;
-  fixed.k = dhk::mlkem_decaps(PSET, fixed.dk, fixed.c, &fixed.trace);
-  for (int i = 0; i < dhk::N; ++i) {
-    fixed.message[size_t(i)] = dhk::decompress(fixed.trace.m_prime[size_t(i / 8)] >> (i % 8) & 1, 1);
-  }
-  return fixed;
-}
-
 }  // namespace
 
 TOP_TEST(top_share_pairs) {
@@ -533,7 +456,7 @@ TOP_TEST(top_share_pairs) {
   Software sw(bench);
   Jobs jobs(bench, sw);
   Signals signals(bench.context());
-  PairProbes probes(signals);
+  ShareProbes probes(signals);
   bench.monitors.push_back([&] { probes.step(); });
   tb::plan_cases("top_share_pairs",
                  {"self_check", "import", "decaps", "s_hat", "m_prime", "cbd", "key_bus", "fixed_vs_fixed"});
@@ -544,12 +467,11 @@ TOP_TEST(top_share_pairs) {
 
   // IMPORT
   top::begin_case("top_share_pairs", "import");
-  const int k = dhk::params(PSET).k;
   ModelKey key = model_key(PSET, bench.seed() * 3 + 5);
   std::mt19937_64 rng(bench.seed() * 13 + 1);
   std::array<FixedSecret, SECRETS> secrets;
   for (int secret = 0; secret < SECRETS; ++secret) {
-    secrets[size_t(secret)] = fixed_secret(key, secret, S_VALUES[size_t(secret)], rng);
+    secrets[size_t(secret)] = fixed_secret(key, PSET, secret, S_VALUES[size_t(secret)], rng);
   }
   TB_CHECK(probes.found(), "share probes not found (keyslot '%s', decode '%s', cbd '%s')", probes.keyslot.c_str(),
            probes.decode.c_str(), probes.cbd.c_str());
@@ -563,48 +485,17 @@ TOP_TEST(top_share_pairs) {
   std::array<long, SECRETS> value_errors{};
   for (int job = 0; job < SECRETS * JOBS; ++job) {
     int secret = job % SECRETS;
-    const FixedSecret& fixed = secrets[size_t(secret)];
-    Descriptor desc;
-    desc.opcode = DHK_OP_DECAPS;
-    desc.pset = PSET;
-    desc.slot = uint32_t(fixed.slot);
-    desc.tag = jobs.next_tag();
-    desc.in_addr = CT_AREA;
-    desc.key_addr = K_AREA;
-    bench.mem->write_bytes(desc.in_addr, fixed.c);
-    size_t offers_before = bench.keybus->offers().size();
-    probes.clear();
-    JobResult result = sw.run(desc, JOB_LIMIT);
-    TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "DECAPS %d (secret %d): status %s", job, secret,
-             status_name(result.record.status));
-
-    // Recombined values against the model
-    long range_errors = probes.secret.share_range_errors + probes.noise.share_range_errors;
-    TB_CHECK(range_errors == 0, "DECAPS %d: %ld shares at or above q", job, range_errors);
-    TB_CHECK(probes.secret.values.size() == size_t(256 * k), "DECAPS %d: %zu s-hat coefficients on o_s, expected %d",
-             job, probes.secret.values.size(), 256 * k);
-    for (uint16_t value : probes.secret.values) value_errors[size_t(secret)] += value != S_VALUES[size_t(secret)];
-    bool message_ok = probes.messages.size() == 1 && xor_shares(probes.messages.front()) == fixed.trace.m_prime;
-    TB_CHECK(message_ok, "DECAPS %d: %zu messages from dhk_decode, or m' differs from the model", job,
-             probes.messages.size());
-    TB_CHECK(probes.noise.polys.size() == size_t(2 * k + 2), "DECAPS %d: %zu polynomials from dhk_cbd, expected %d",
-             job, probes.noise.polys.size(), 2 * k + 2);
-    bool noise_ok = holds(probes.noise.polys, fixed.trace.e2) && holds(probes.noise.polys, fixed.message);
-    for (int j = 0; j < k; ++j) {
-      noise_ok = noise_ok && holds(probes.noise.polys, fixed.trace.r_vec[size_t(j)]) &&
-                 holds(probes.noise.polys, fixed.trace.e1[size_t(j)]);
-    }
-    TB_CHECK(noise_ok, "DECAPS %d: r, e1, e2 or Decompress_1(m') missing from dhk_cbd o_coef", job);
-    const auto& offers = bench.keybus->offers();
-    bool offered = offers.size() == offers_before + 1 && offers.back().taken && offers.back().key == fixed.k &&
-                   offers.back().tag == desc.tag;
-    TB_CHECK(offered, "DECAPS %d: no offer with the model's K and the job tag", job);
+    uint16_t s_value = S_VALUES[size_t(secret)];
+    std::string label = "DECAPS " + std::to_string(job) + " (secret " + std::to_string(secret) + ")";
+    FixedDecaps run =
+        run_fixed_decaps(bench, sw, jobs, probes, secrets[size_t(secret)], PSET, s_value, job, label, JOB_LIMIT);
+    value_errors[size_t(secret)] += run.value_errors;
 
     // Pair samples
     add_residue_pairs(sets.of(S_HAT_HIGH, secret), sets.of(S_HAT_LOW, secret), probes.secret.shares);
     add_residue_pairs(sets.of(CBD_HIGH, secret), sets.of(CBD_LOW, secret), probes.noise.shares);
-    if (message_ok) add_nibble_pairs(sets.of(MESSAGE, secret), probes.messages.front());
-    if (offered) add_nibble_pairs(sets.of(KEY, secret), offers.back().shares);
+    if (run.message_ok) add_nibble_pairs(sets.of(MESSAGE, secret), probes.messages.front());
+    if (run.offered) add_nibble_pairs(sets.of(KEY, secret), bench.keybus->offers().back().shares);
   }
   for (int secret = 0; secret < SECRETS; ++secret) {
     TB_CHECK(value_errors[size_t(secret)] == 0, "%ld s-hat coefficients on o_s recombine to a value other than %u",
