@@ -118,6 +118,49 @@ class SpecTest {
     sw.clear_irq();
   }
 
+  Descriptor zeroize_descriptor(uint32_t slot) {
+    Descriptor desc;
+    desc.opcode = DHK_OP_ZEROIZE;
+    desc.slot = slot;
+    desc.tag = jobs.next_tag();
+    return desc;
+  }
+
+  // Opcode 0, refused with BAD_DESCRIPTOR
+  Descriptor refused_descriptor() {
+    Descriptor desc;
+    desc.opcode = 0;
+    desc.tag = jobs.next_tag();
+    return desc;
+  }
+
+  // ENCAPS to the spare key, with ek at SPARE_EK, c to SPARE_OUT and K poisoned at SPARE_K
+  Descriptor spare_encaps(uint32_t policy) {
+    Descriptor desc;
+    desc.opcode = DHK_OP_ENCAPS;
+    desc.pset = SET;
+    desc.policy = policy;
+    desc.tag = jobs.next_tag();
+    desc.in_addr = SPARE_EK;
+    desc.out_addr = SPARE_OUT;
+    desc.key_addr = SPARE_K;
+    bench.mem->write_bytes(SPARE_EK, key_spare.pair.ek);
+    bench.mem->write_bytes(SPARE_K, Bytes(32, K_POISON));
+    return desc;
+  }
+
+  // KEYGEN into slot 3 under the key bus, ek to SPARE_OUT
+  Descriptor spare_keygen() {
+    Descriptor desc;
+    desc.opcode = DHK_OP_KEYGEN;
+    desc.pset = SET;
+    desc.slot = 3;
+    desc.policy = DHK_POLICY_KEYBUS;
+    desc.tag = jobs.next_tag();
+    desc.out_addr = SPARE_OUT;
+    return desc;
+  }
+
   Descriptor decaps_descriptor(int slot, const Bytes& c, uint32_t c_addr, uint32_t key_addr) {
     bench.mem->write_bytes(c_addr, c);
     bench.mem->write_bytes(key_addr, Bytes(32, K_POISON));
@@ -165,10 +208,7 @@ class SpecTest {
     bench.write_ok(DHK_REG_COMP_SIZE, sw.comp_log2);
     bench.write_ok(DHK_REG_IRQ_ENABLE, ALL_IRQ);
     for (uint32_t i = 0; i < (1u << sw.comp_log2); ++i) sw.poison_record(uint16_t(i));
-    Descriptor zeroize;
-    zeroize.opcode = DHK_OP_ZEROIZE;
-    zeroize.slot = 2;
-    zeroize.tag = jobs.next_tag();
+    Descriptor zeroize = zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
     sw.doorbell();
     bench.write_ok(DHK_REG_KEYBUS_TIMEOUT, 0x00000777);
@@ -217,8 +257,7 @@ class SpecTest {
     bench.write_ok(DHK_REG_KEYBUS_LOCK, 1);
 
     // Memory slot under the lock, key_addr unused
-    Bytes m = random_bytes(jobs.rng(), 32);
-    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(SET, key_memory.pair.ek, m.data());
+    dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_memory);
     Descriptor decaps = decaps_descriptor(0, encapsulated.c, SPARE_C, SPARE_K + 16);
     bench.mem->write_bytes(SPARE_K, Bytes(64, K_POISON));
     size_t offers_before = bench.keybus->offers().size();
@@ -237,9 +276,7 @@ class SpecTest {
     bench.write_ok(DHK_REG_DESC_SIZE, sw.desc_log2);
     bench.write_ok(DHK_REG_COMP_SIZE, sw.comp_log2);
     for (uint32_t i = 0; i < (1u << sw.comp_log2); ++i) sw.poison_record(uint16_t(i));
-    Descriptor refused;
-    refused.opcode = 0;
-    refused.tag = jobs.next_tag();
+    Descriptor refused = refused_descriptor();
     uint16_t number = sw.post(refused);
     sw.doorbell();
     bench.wait_for([&] { return sw.comp_count() == uint16_t(sw.comp_head + 1); }, JOB_LIMIT, "refused record");
@@ -343,10 +380,7 @@ class SpecTest {
     expect_snapshot(before, "partial strobes");
 
     // A posted descriptor behind a doorbell of partial strobe is not taken
-    Descriptor zeroize;
-    zeroize.opcode = DHK_OP_ZEROIZE;
-    zeroize.slot = 2;
-    zeroize.tag = jobs.next_tag();
+    Descriptor zeroize = zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
     uint8_t resp = bench.write(DHK_REG_DESC_TAIL, sw.tail, 0x1);
     TB_CHECK(resp == AXI_SLVERR, "DESC_TAIL write with strobe 0x1 answered %d", resp);
@@ -501,8 +535,7 @@ class SpecTest {
   // EXOKAY on a job input, a job output, K, a descriptor fetch and a record.
   void exokay_input() {
     restore_slots();
-    Bytes m = random_bytes(jobs.rng(), 32);
-    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(SET, key_memory.pair.ek, m.data());
+    dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_memory);
     Descriptor desc = decaps_descriptor(0, encapsulated.c, SPARE_C, SPARE_K);
     uint32_t c_end = SPARE_C + uint32_t(encapsulated.c.size());
     bench.mem->read_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t {
@@ -514,15 +547,7 @@ class SpecTest {
   }
 
   void exokay_output() {
-    Descriptor desc;
-    desc.opcode = DHK_OP_ENCAPS;
-    desc.pset = SET;
-    desc.tag = jobs.next_tag();
-    desc.in_addr = SPARE_EK;
-    desc.out_addr = SPARE_OUT;
-    desc.key_addr = SPARE_K;
-    bench.mem->write_bytes(SPARE_EK, key_spare.pair.ek);
-    bench.mem->write_bytes(SPARE_K, Bytes(32, K_POISON));
+    Descriptor desc = spare_encaps(DHK_POLICY_MEMORY);
     uint32_t c_end = SPARE_OUT + uint32_t(dhk::params(SET).ct_bytes);
     bench.mem->write_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t {
       return txn.addr >= SPARE_OUT && txn.addr < c_end ? AXI_EXOKAY : 0;
@@ -535,8 +560,7 @@ class SpecTest {
   }
 
   void exokay_key() {
-    Bytes m = random_bytes(jobs.rng(), 32);
-    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(SET, key_memory.pair.ek, m.data());
+    dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_memory);
     Descriptor desc = decaps_descriptor(0, encapsulated.c, SPARE_C, SPARE_K);
     bench.mem->write_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t {
       return txn.addr == SPARE_K ? AXI_EXOKAY : 0;
@@ -563,12 +587,9 @@ class SpecTest {
 
   // The fetch is refused, the engine enters FATAL and DESC_HEAD stays where it was.
   void fetch_error(const std::function<uint8_t(const tb::AxiTxn&, int)>& beat_rule, const char* what) {
-    Descriptor zeroize;
-    zeroize.opcode = DHK_OP_ZEROIZE;
-    zeroize.slot = 2;
-    zeroize.tag = jobs.next_tag();
+    Descriptor zeroize = zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
-    uint32_t entry = sw.desc_base + DHK_DESC_BYTES * (number & ((1u << sw.desc_log2) - 1));
+    uint32_t entry = sw.desc_entry(number);
     bool hit = false;
     bench.mem->read_beat_rule = [&](const tb::AxiTxn& txn, int beat) -> uint8_t {
       if (txn.addr != entry) return 0;
@@ -605,12 +626,9 @@ class SpecTest {
   }
 
   void exokay_record() {
-    Descriptor zeroize;
-    zeroize.opcode = DHK_OP_ZEROIZE;
-    zeroize.slot = 2;
-    zeroize.tag = jobs.next_tag();
+    Descriptor zeroize = zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
-    uint32_t entry = sw.comp_base + DHK_COMP_BYTES * (number & ((1u << sw.comp_log2) - 1));
+    uint32_t entry = sw.comp_entry(number);
     bench.mem->write_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t { return txn.addr == entry ? AXI_EXOKAY : 0; };
     uint16_t count_before = sw.comp_count();
     sw.doorbell();
@@ -625,21 +643,16 @@ class SpecTest {
   // In FATAL, COMP_HEAD takes writes, and the ring geometry follows the in-use rule on whatever
   // STATUS.BUSY reads.
   void registers_in_fatal() {
-    Descriptor refused;
-    refused.opcode = 0;
-    refused.tag = jobs.next_tag();
+    Descriptor refused = refused_descriptor();
     sw.post(refused);
     sw.doorbell();
     uint16_t unread = sw.comp_head;
     bench.wait_for([&] { return sw.comp_count() == uint16_t(unread + 1); }, JOB_LIMIT, "refused record");
     sw.clear_irq();
 
-    Descriptor zeroize;
-    zeroize.opcode = DHK_OP_ZEROIZE;
-    zeroize.slot = 2;
-    zeroize.tag = jobs.next_tag();
+    Descriptor zeroize = zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
-    uint32_t entry = sw.comp_base + DHK_COMP_BYTES * (number & ((1u << sw.comp_log2) - 1));
+    uint32_t entry = sw.comp_entry(number);
     bench.mem->write_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t { return txn.addr == entry ? AXI_SLVERR : 0; };
     sw.doorbell();
     bench.wait_for([&] { return (status() & DHK_STATUS_FATAL_MASK) != 0; }, JOB_LIMIT, "FATAL after a record error");
@@ -737,12 +750,9 @@ class SpecTest {
   void ctrl_in_fatal() {
     restore_slots();
     if (!(sw.slot_valid() & 8u)) jobs.import_ok(SET, 3, key_spare.pair.dk, DHK_POLICY_MEMORY);
-    Descriptor zeroize;
-    zeroize.opcode = DHK_OP_ZEROIZE;
-    zeroize.slot = 2;
-    zeroize.tag = jobs.next_tag();
+    Descriptor zeroize = zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
-    uint32_t entry = sw.desc_base + DHK_DESC_BYTES * (number & ((1u << sw.desc_log2) - 1));
+    uint32_t entry = sw.desc_entry(number);
     bench.mem->read_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t { return txn.addr == entry ? AXI_SLVERR : 0; };
     sw.doorbell();
     bench.wait_for([&] { return (status() & DHK_STATUS_FATAL_MASK) != 0; }, JOB_LIMIT, "FATAL after a fetch error");
@@ -775,8 +785,7 @@ class SpecTest {
   // beat of that burst, else its second.
   void read_error_one_beat(bool at_last) {
     restore_slots();
-    Bytes m = random_bytes(jobs.rng(), 32);
-    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(SET, key_memory.pair.ek, m.data());
+    dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_memory);
     Descriptor desc = decaps_descriptor(0, encapsulated.c, SPARE_C, SPARE_K);
     uint32_t c_end = SPARE_C + uint32_t(encapsulated.c.size());
     bool chosen = false;
@@ -839,8 +848,7 @@ class SpecTest {
   // DECAPS takes its policy from the slot, and key_addr is unused under the key bus.
   void decaps_policy_field() {
     restore_slots();
-    Bytes m = random_bytes(jobs.rng(), 32);
-    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(SET, key_memory.pair.ek, m.data());
+    dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_memory);
     Descriptor desc = decaps_descriptor(0, encapsulated.c, SPARE_C, SPARE_K);
     desc.policy = DHK_POLICY_KEYBUS;
     desc.out_addr = 0xFFFFFFF7;  // unused by DECAPS
@@ -851,8 +859,7 @@ class SpecTest {
     check_delivery(tb_checks, delivery_since(bench, SPARE_K, offers_before), DHK_POLICY_MEMORY, encapsulated.K,
                    desc.tag, "DECAPS with policy 1 on a memory slot");
 
-    m = random_bytes(jobs.rng(), 32);
-    encapsulated = dhk::mlkem_encaps(SET, key_keybus.pair.ek, m.data());
+    encapsulated = jobs.encaps_fresh(SET, key_keybus);
     desc = decaps_descriptor(1, encapsulated.c, SPARE_C, SPARE_K + 16);
     bench.mem->write_bytes(SPARE_K, Bytes(64, K_POISON));
     offers_before = bench.keybus->offers().size();
@@ -883,15 +890,13 @@ class SpecTest {
     uint32_t k_top = 0xFFFFFFE0;
     bench.mem->write_bytes(TOP_PAGE, Bytes(0x1000, 0));
 
-    Bytes m = random_bytes(jobs.rng(), 32);
-    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(SET, key_memory.pair.ek, m.data());
+    dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_memory);
     Descriptor desc = decaps_descriptor(0, encapsulated.c, c_top, SPARE_K);
     JobResult result = sw.run(desc, JOB_LIMIT);
     TB_CHECK(result.completed && result.record.status == DHK_ST_OK && bench.mem->read_bytes(SPARE_K, 32) == encapsulated.K,
              "DECAPS with c ending at 0xFFFFFFFF: status %s", status_name(result.record.status));
 
-    m = random_bytes(jobs.rng(), 32);
-    encapsulated = dhk::mlkem_encaps(SET, key_memory.pair.ek, m.data());
+    encapsulated = jobs.encaps_fresh(SET, key_memory);
     desc = decaps_descriptor(0, encapsulated.c, SPARE_C, k_top);
     result = sw.run(desc, JOB_LIMIT);
     TB_CHECK(result.completed && result.record.status == DHK_ST_OK && bench.mem->read_bytes(k_top, 32) == encapsulated.K,
@@ -926,9 +931,7 @@ class SpecTest {
   // IRQ_STATUS and o_irq through a soft reset
   void soft_reset_keeps_irq_status() {
     sw.clear_irq();
-    Descriptor refused;
-    refused.opcode = 0;
-    refused.tag = jobs.next_tag();
+    Descriptor refused = refused_descriptor();
     sw.post(refused);
     sw.doorbell();
     bench.wait_for([&] { return sw.comp_count() == uint16_t(sw.comp_head + 1); }, JOB_LIMIT, "refused record");
@@ -995,10 +998,7 @@ class SpecTest {
     expect_refused_job(keygen, DHK_ST_BAD_DESCRIPTOR, "KEYGEN with ek one beat past 0xFFFFFFFF");
     TB_CHECK(sw.slot_valid() & 4u, "refused KEYGEN emptied slot 2");
 
-    Descriptor zeroize;
-    zeroize.opcode = DHK_OP_ZEROIZE;
-    zeroize.slot = 2;
-    zeroize.tag = jobs.next_tag();
+    Descriptor zeroize = zeroize_descriptor(2);
     JobResult cleared = sw.run(zeroize, JOB_LIMIT);
     TB_CHECK(cleared.completed && cleared.record.status == DHK_ST_OK && (sw.slot_valid() & 4u) == 0,
              "ZEROIZE of slot 2 after the KEYGEN");
@@ -1009,11 +1009,9 @@ class SpecTest {
   void soft_reset_meets_issued_record() {
     sw.clear_irq();
     bench.mem->config().latency = 400;
-    Descriptor refused;
-    refused.opcode = 0;
-    refused.tag = jobs.next_tag();
+    Descriptor refused = refused_descriptor();
     uint16_t number = sw.post(refused);
-    uint32_t entry = sw.comp_base + DHK_COMP_BYTES * (number & ((1u << sw.comp_log2) - 1));
+    uint32_t entry = sw.comp_entry(number);
     size_t writes_before = bench.mem->write_log().size();
     sw.doorbell();
     bench.wait_for([&] { return bench.mem->write_log().size() > writes_before; }, JOB_LIMIT, "record burst issued");
@@ -1051,13 +1049,7 @@ class SpecTest {
              "slot 3 after a failed IMPORT over a key-bus key: STATUS 0x%08x", st);
 
     jobs.import_ok(SET, 3, key_spare.pair.dk, DHK_POLICY_KEYBUS);
-    Descriptor keygen;
-    keygen.opcode = DHK_OP_KEYGEN;
-    keygen.pset = SET;
-    keygen.slot = 3;
-    keygen.policy = DHK_POLICY_KEYBUS;
-    keygen.tag = jobs.next_tag();
-    keygen.out_addr = SPARE_OUT;
+    Descriptor keygen = spare_keygen();
     bench.mem->write_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t {
       return txn.addr == SPARE_OUT ? AXI_SLVERR : 0;
     };
@@ -1197,10 +1189,7 @@ class SpecTest {
     expect_split(false, writes, gen_addr, params.ek_bytes, "ek write of KEYGEN");
 
     for (int slot : {2, 3}) {
-      Descriptor zeroize;
-      zeroize.opcode = DHK_OP_ZEROIZE;
-      zeroize.slot = uint32_t(slot);
-      zeroize.tag = jobs.next_tag();
+      Descriptor zeroize = zeroize_descriptor(uint32_t(slot));
       sw.run(zeroize, JOB_LIMIT);
     }
     TB_CHECK((sw.slot_valid() & 0xCu) == 0, "slots 2 and 3 not empty after ZEROIZE");
@@ -1249,13 +1238,7 @@ class SpecTest {
 
     // KEYGEN, judged from the first entropy word on, with a slow source
     bench.entropy->valid_percent = 3;
-    Descriptor keygen;
-    keygen.opcode = DHK_OP_KEYGEN;
-    keygen.pset = SET;
-    keygen.slot = 3;
-    keygen.policy = DHK_POLICY_KEYBUS;
-    keygen.tag = jobs.next_tag();
-    keygen.out_addr = SPARE_OUT;
+    Descriptor keygen = spare_keygen();
     size_t words = bench.entropy->taken().size();
     sw.post(keygen);
     sw.doorbell();
@@ -1271,8 +1254,7 @@ class SpecTest {
     bench.entropy->valid_percent = 100;
 
     // DECAPS of slot 0, with STATUS read all through
-    Bytes m = random_bytes(jobs.rng(), 32);
-    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(SET, key_memory.pair.ek, m.data());
+    dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_memory);
     Descriptor decaps = decaps_descriptor(0, encapsulated.c, SPARE_C, SPARE_K);
     sw.post(decaps);
     sw.doorbell();
@@ -1297,20 +1279,14 @@ class SpecTest {
     bench.entropy->fail_after(0);
     size_t words = bench.entropy->taken().size();
 
-    Descriptor refused;
-    refused.opcode = 0;
-    refused.tag = jobs.next_tag();
+    Descriptor refused = refused_descriptor();
     expect_refused_job(refused, DHK_ST_BAD_DESCRIPTOR, "refused descriptor with i_es_error high");
-    Descriptor zeroize;
-    zeroize.opcode = DHK_OP_ZEROIZE;
-    zeroize.slot = 2;
-    zeroize.tag = jobs.next_tag();
+    Descriptor zeroize = zeroize_descriptor(2);
     JobResult result = sw.run(zeroize, JOB_LIMIT);
     TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "ZEROIZE with i_es_error high: %s",
              status_name(result.record.status));
 
-    Bytes m = random_bytes(jobs.rng(), 32);
-    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(SET, key_memory.pair.ek, m.data());
+    dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_memory);
     Descriptor decaps = decaps_descriptor(0, encapsulated.c, SPARE_C, SPARE_K);
     long error_cycles = bench.entropy->error_cycles();
     expect_refused_job(decaps, DHK_ST_ES_FAILURE, "DECAPS with i_es_error high and no word offered");
@@ -1326,16 +1302,7 @@ class SpecTest {
 
   // A write error on c of a key-bus ENCAPS leaves K unoffered.
   void encaps_keybus_output_error() {
-    Descriptor desc;
-    desc.opcode = DHK_OP_ENCAPS;
-    desc.pset = SET;
-    desc.policy = DHK_POLICY_KEYBUS;
-    desc.tag = jobs.next_tag();
-    desc.in_addr = SPARE_EK;
-    desc.out_addr = SPARE_OUT;
-    desc.key_addr = SPARE_K;
-    bench.mem->write_bytes(SPARE_EK, key_spare.pair.ek);
-    bench.mem->write_bytes(SPARE_K, Bytes(32, K_POISON));
+    Descriptor desc = spare_encaps(DHK_POLICY_KEYBUS);
     uint32_t c_end = SPARE_OUT + uint32_t(dhk::params(SET).ct_bytes);
     bench.mem->write_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t {
       return txn.addr + 16u * uint32_t(txn.len + 1) == c_end ? AXI_DECERR : 0;
@@ -1353,8 +1320,7 @@ class SpecTest {
     restore_slots();
     bench.write_ok(DHK_REG_KEYBUS_TIMEOUT, 20000);
     bench.keybus->mode = KeyBusSink::Mode::NEVER;
-    Bytes m = random_bytes(jobs.rng(), 32);
-    dhk::EncapsResult encapsulated = dhk::mlkem_encaps(SET, key_keybus.pair.ek, m.data());
+    dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_keybus);
     Descriptor decaps = decaps_descriptor(1, encapsulated.c, SPARE_C, SPARE_K);
     uint16_t first = sw.post(decaps);
     size_t offers_before = bench.keybus->offers().size();
@@ -1362,9 +1328,7 @@ class SpecTest {
     bench.wait_for([&] { return bench.keybus->offering(); }, JOB_LIMIT, "key-bus offer");
     uint64_t offered = bench.cycle;
 
-    Descriptor refused;
-    refused.opcode = 0;
-    refused.tag = jobs.next_tag();
+    Descriptor refused = refused_descriptor();
     sw.post(refused);
     sw.doorbell();
     bench.write_ok(DHK_REG_IRQ_ENABLE, ALL_IRQ);
@@ -1400,9 +1364,7 @@ class SpecTest {
     sw.clear_irq();
     bench.write_ok(DHK_REG_IRQ_ENABLE, ALL_IRQ);
     bench.irq_rises.clear();
-    Descriptor refused;
-    refused.opcode = 0;
-    refused.tag = jobs.next_tag();
+    Descriptor refused = refused_descriptor();
     sw.post(refused);
     sw.doorbell();
     bench.wait_for([&] { return bench.top->o_irq != 0; }, JOB_LIMIT, "interrupt of a refused descriptor");
