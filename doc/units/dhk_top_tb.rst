@@ -48,6 +48,16 @@ value from the design.
    * - ``Jobs`` (``top_jobs.h``)
      - IMPORT of a dk and DECAPS checked against the model, with K poisoned
        before the job and checked for no write under any status other than OK.
+   * - ``ProbedTest`` (``top_ops.h``)
+     - The bench, software and unit probes of a test that follows one job at a
+       time through the unit ports, as ``top_keygen`` and ``top_encaps`` do.
+   * - ``ShareProbes``, ``FixedSecret`` (``top_boundary.h``)
+     - The shares of s-hat, of the CBD outputs and of m' during DECAPS, and a dk
+       whose s-hat holds one value, with a DECAPS whose recombined values are
+       checked against the model. ``top_shares`` and ``top_share_pairs`` sample
+       these shares.
+   * - ``select_cases`` (``top_tests.h``)
+     - The selection of a case matrix by ``+cases=TEXT`` and ``+shard=K/N``.
    * - ``Signals``, ``ToggleCounter``, ``BoundaryProbes``
      - Internal signals by name, readable through ``dv/top/public.vlt``. Units are
        found by the port names their documents give, so the harness needs no
