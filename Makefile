@@ -131,7 +131,7 @@ $(BUILD)/top/sim: $(TOP_MODEL)/libVdhk_top.a $(TOP_OBJS)
 # Under -O2 one construction file of mkeccak alone took over three minutes of CPU.
 .SECONDEXPANSION:
 $(BUILD)/unit/%/verilated.ok: dv/unit/%/files.f $(COV_WAIVERS) $(UNIT_COVER_POINTS) $$(wildcard dv/unit/$$*/*) \
-		$(MODEL_SRC) $(TB_SRC) $(RTL_SRC) $(wildcard dv/formal/*.sv) | $(UNIT_AFTER)
+		$(MODEL_SRC) $(TB_SRC) $(RTL_SRC) $(wildcard dv/formal/*.sv dv/formal/*.svh) | $(UNIT_AFTER)
 	@mkdir -p $(dir $@)
 	verilator $(filter-out --build,$(COV_VFLAGS)) --output-groups 0 -f dv/unit/$*/files.f $(UNIT_COVER_POINTS) \
 		$(abspath $(wildcard dv/unit/$*/*.cpp) $(MODEL_SRC)) \

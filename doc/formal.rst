@@ -472,7 +472,7 @@ covers a 264-cycle permutation, and a J of 3,385 cycles, at depth 2.
      - prove, 15 to 23 s
 
 All four run ``smtbmc yices`` in ``prove`` mode at depth 2 under ``make formal``, with a
-300 s limit in each ``.sby``. A pass is a k-induction proof, so it holds at every depth.
+900 s limit in each ``.sby``. A pass is a k-induction proof, so it holds at every depth.
 The times are wall clock on the shared machine, the longer figure under heavier load, and
 are mostly elaboration. The solver takes under a second. The flop bits are those of both copies after the cone reduction.
 The invariant registers are internal names, so a unit change that renames one makes its
@@ -488,7 +488,9 @@ given here, and none passed:
 * dhk_decode, ``msg_valid_r`` set only with share 0 of the last bit: ``a_msg_valid``,
 * dhk_pams, ``key_valid_r`` set only while share 0 of ``match_r`` is clear: ``a_key_valid``.
 
-The same wrappers carry the equality assertions as concurrent SVA. ``miter_sva`` drives
+The same wrappers carry the equality assertions as concurrent SVA. Both forms of each
+assertion, and the reset of the first cycle under ``FORMAL``, come from the macros of
+``dv/formal/dhk_miter_rules.svh``. ``miter_sva`` drives
 all four from ``dv/unit/miter_sva`` with legal commands and fresh random data in each copy
 every cycle, and checks every compared pair again from C++. Its run of 400,000 cycles
 finishes 313 samplings and 323 messages in dhk_cbd, 102 G, 115 J, 128 PRF and 126 CLEAR in

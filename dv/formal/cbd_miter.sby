@@ -20,4 +20,5 @@ prep -top dhk_cbd_miter
 ../../rtl/cbd/dhk_cbd_pkg.sv
 ../../rtl/cbd/dhk_cbd_b2a.sv
 ../../rtl/cbd/dhk_cbd.sv
+../../dv/formal/dhk_miter_rules.svh
 ../../dv/formal/dhk_cbd_miter.sv

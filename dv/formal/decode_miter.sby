@@ -19,4 +19,5 @@ prep -top dhk_decode_miter
 ../../rtl/pams/dhk_lane_compare.sv
 ../../rtl/pams/dhk_lane_core.sv
 ../../rtl/decode/dhk_decode.sv
+../../dv/formal/dhk_miter_rules.svh
 ../../dv/formal/dhk_decode_miter.sv

@@ -1,4 +1,6 @@
 // Two binomial samplers on one command and handshake stream, each with its own data.
+`include "dhk_miter_rules.svh"
+
 module dhk_cbd_miter
   import dhk_pkg::*;
   import dhk_cbd_pkg::*;
@@ -81,62 +83,18 @@ module dhk_cbd_miter
 
   `undef SAME
 
-`ifdef FORMAL
-  logic started_r = 1'b0;
+  // ASSERTIONS
+  `DHK_MITER_RESET
 
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
-  a_busy :
-  assert property (@(posedge i_clk) !started_r || p_busy);
-  a_done :
-  assert property (@(posedge i_clk) !started_r || p_done);
-  a_coef_valid :
-  assert property (@(posedge i_clk) !started_r || p_coef_valid);
-  a_run :
-  assert property (@(posedge i_clk) !started_r || p_run);
-  a_phase :
-  assert property (@(posedge i_clk) !started_r || p_phase);
-  a_command :
-  assert property (@(posedge i_clk) !started_r || p_command);
-  a_taken :
-  assert property (@(posedge i_clk) !started_r || p_taken);
-  a_tokens :
-  assert property (@(posedge i_clk) !started_r || p_tokens);
-  a_done_state :
-  assert property (@(posedge i_clk) !started_r || p_done_state);
-  a_level :
-  assert property (@(posedge i_clk) !started_r || p_level);
-`else
-  logic reset_seen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen_r <= 1'b1;
-  end
-
-  a_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_busy);
-  a_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_done);
-  a_coef_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_coef_valid);
-  a_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_run);
-  a_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_phase);
-  a_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_command);
-  a_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_taken);
-  a_tokens :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_tokens);
-  a_done_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_done_state);
-  a_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_level);
-`endif
+  `DHK_MITER_SAME(a_busy, p_busy)
+  `DHK_MITER_SAME(a_done, p_done)
+  `DHK_MITER_SAME(a_coef_valid, p_coef_valid)
+  `DHK_MITER_SAME(a_run, p_run)
+  `DHK_MITER_SAME(a_phase, p_phase)
+  `DHK_MITER_SAME(a_command, p_command)
+  `DHK_MITER_SAME(a_taken, p_taken)
+  `DHK_MITER_SAME(a_tokens, p_tokens)
+  `DHK_MITER_SAME(a_done_state, p_done_state)
+  `DHK_MITER_SAME(a_level, p_level)
 
 endmodule

@@ -1,4 +1,6 @@
 // Two message decoders on one command and coefficient stream, each with its own data.
+`include "dhk_miter_rules.svh"
+
 module dhk_decode_miter
   import dhk_pkg::*;
   import dhk_decode_pkg::*;
@@ -63,42 +65,13 @@ module dhk_decode_miter
 
   `undef SAME
 
-`ifdef FORMAL
-  logic started_r = 1'b0;
+  // ASSERTIONS
+  `DHK_MITER_RESET
 
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
-  a_bit_valid :
-  assert property (@(posedge i_clk) !started_r || p_bit_valid);
-  a_msg_valid :
-  assert property (@(posedge i_clk) !started_r || p_msg_valid);
-  a_lane_tokens :
-  assert property (@(posedge i_clk) !started_r || p_lane_tokens);
-  a_count :
-  assert property (@(posedge i_clk) !started_r || p_count);
-  a_msg_state :
-  assert property (@(posedge i_clk) !started_r || p_msg_state);
-`else
-  logic reset_seen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen_r <= 1'b1;
-  end
-
-  a_bit_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_bit_valid);
-  a_msg_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_msg_valid);
-  a_lane_tokens :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_lane_tokens);
-  a_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_count);
-  a_msg_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_msg_state);
-`endif
+  `DHK_MITER_SAME(a_bit_valid, p_bit_valid)
+  `DHK_MITER_SAME(a_msg_valid, p_msg_valid)
+  `DHK_MITER_SAME(a_lane_tokens, p_lane_tokens)
+  `DHK_MITER_SAME(a_count, p_count)
+  `DHK_MITER_SAME(a_msg_state, p_msg_state)
 
 endmodule

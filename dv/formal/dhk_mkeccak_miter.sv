@@ -1,4 +1,6 @@
 // Two masked Keccak units on one command and handshake stream, each with its own data.
+`include "dhk_miter_rules.svh"
+
 module dhk_mkeccak_miter
   import dhk_pkg::*;
   import dhk_mkeccak_pkg::*;
@@ -101,90 +103,25 @@ module dhk_mkeccak_miter
 
   `undef SAME
 
-`ifdef FORMAL
-  logic started_r = 1'b0;
+  // ASSERTIONS
+  `DHK_MITER_RESET
 
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
-  a_busy :
-  assert property (@(posedge i_clk) !started_r || p_busy);
-  a_done :
-  assert property (@(posedge i_clk) !started_r || p_done);
-  a_pub_req :
-  assert property (@(posedge i_clk) !started_r || p_pub_req);
-  a_rand_req :
-  assert property (@(posedge i_clk) !started_r || p_rand_req);
-  a_lane_valid :
-  assert property (@(posedge i_clk) !started_r || p_lane_valid);
-  a_rho_valid :
-  assert property (@(posedge i_clk) !started_r || p_rho_valid);
-  a_command :
-  assert property (@(posedge i_clk) !started_r || p_command);
-  a_phase :
-  assert property (@(posedge i_clk) !started_r || p_phase);
-  a_slot :
-  assert property (@(posedge i_clk) !started_r || p_slot);
-  a_block :
-  assert property (@(posedge i_clk) !started_r || p_block);
-  a_word :
-  assert property (@(posedge i_clk) !started_r || p_word);
-  a_round :
-  assert property (@(posedge i_clk) !started_r || p_round);
-  a_step :
-  assert property (@(posedge i_clk) !started_r || p_step);
-  a_gap :
-  assert property (@(posedge i_clk) !started_r || p_gap);
-  a_finish :
-  assert property (@(posedge i_clk) !started_r || p_finish);
-  a_rand_state :
-  assert property (@(posedge i_clk) !started_r || p_rand_state);
-  a_lane_state :
-  assert property (@(posedge i_clk) !started_r || p_lane_state);
-`else
-  logic reset_seen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen_r <= 1'b1;
-  end
-
-  a_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_busy);
-  a_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_done);
-  a_pub_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_pub_req);
-  a_rand_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_rand_req);
-  a_lane_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_lane_valid);
-  a_rho_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_rho_valid);
-  a_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_command);
-  a_phase :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_phase);
-  a_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_slot);
-  a_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_block);
-  a_word :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_word);
-  a_round :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_round);
-  a_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_step);
-  a_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_gap);
-  a_finish :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_finish);
-  a_rand_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_rand_state);
-  a_lane_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_lane_state);
-`endif
+  `DHK_MITER_SAME(a_busy, p_busy)
+  `DHK_MITER_SAME(a_done, p_done)
+  `DHK_MITER_SAME(a_pub_req, p_pub_req)
+  `DHK_MITER_SAME(a_rand_req, p_rand_req)
+  `DHK_MITER_SAME(a_lane_valid, p_lane_valid)
+  `DHK_MITER_SAME(a_rho_valid, p_rho_valid)
+  `DHK_MITER_SAME(a_command, p_command)
+  `DHK_MITER_SAME(a_phase, p_phase)
+  `DHK_MITER_SAME(a_slot, p_slot)
+  `DHK_MITER_SAME(a_block, p_block)
+  `DHK_MITER_SAME(a_word, p_word)
+  `DHK_MITER_SAME(a_round, p_round)
+  `DHK_MITER_SAME(a_step, p_step)
+  `DHK_MITER_SAME(a_gap, p_gap)
+  `DHK_MITER_SAME(a_finish, p_finish)
+  `DHK_MITER_SAME(a_rand_state, p_rand_state)
+  `DHK_MITER_SAME(a_lane_state, p_lane_state)
 
 endmodule

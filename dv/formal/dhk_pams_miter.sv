@@ -1,4 +1,6 @@
 // Two comparison units on one command and coefficient stream, each with its own data.
+`include "dhk_miter_rules.svh"
+
 module dhk_pams_miter
   import dhk_pkg::*;
   import dhk_lane_pkg::*;
@@ -63,38 +65,12 @@ module dhk_pams_miter
 
   `undef SAME
 
-`ifdef FORMAL
-  logic started_r = 1'b0;
+  // ASSERTIONS
+  `DHK_MITER_RESET
 
-  always_ff @(posedge i_clk) started_r <= 1'b1;
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
-  a_key_valid :
-  assert property (@(posedge i_clk) !started_r || p_key_valid);
-  a_busy :
-  assert property (@(posedge i_clk) !started_r || p_busy);
-  a_step :
-  assert property (@(posedge i_clk) !started_r || p_step);
-  a_key_state :
-  assert property (@(posedge i_clk) !started_r || p_key_state);
-`else
-  logic reset_seen_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen_r <= 1'b1;
-  end
-
-  a_key_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_key_valid);
-  a_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_busy);
-  a_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_step);
-  a_key_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) p_key_state);
-`endif
+  `DHK_MITER_SAME(a_key_valid, p_key_valid)
+  `DHK_MITER_SAME(a_busy, p_busy)
+  `DHK_MITER_SAME(a_step, p_step)
+  `DHK_MITER_SAME(a_key_state, p_key_state)
 
 endmodule

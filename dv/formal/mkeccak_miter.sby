@@ -19,4 +19,5 @@ prep -top dhk_mkeccak_miter
 ../../rtl/mkeccak/dhk_mkeccak_pkg.sv
 ../../rtl/mkeccak/dhk_mkeccak_share.sv
 ../../rtl/mkeccak/dhk_mkeccak.sv
+../../dv/formal/dhk_miter_rules.svh
 ../../dv/formal/dhk_mkeccak_miter.sv

@@ -19,4 +19,5 @@ prep -top dhk_pams_miter
 ../../rtl/pams/dhk_lane_compare.sv
 ../../rtl/pams/dhk_lane_core.sv
 ../../rtl/pams/dhk_pams.sv
+../../dv/formal/dhk_miter_rules.svh
 ../../dv/formal/dhk_pams_miter.sv

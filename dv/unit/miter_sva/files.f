@@ -21,6 +21,7 @@ rtl/pams/dhk_lane_compare.sv
 rtl/pams/dhk_lane_core.sv
 rtl/decode/dhk_decode.sv
 rtl/pams/dhk_pams.sv
++incdir+dv/formal
 dv/formal/dhk_cbd_miter.sv
 dv/formal/dhk_mkeccak_miter.sv
 dv/formal/dhk_decode_miter.sv
