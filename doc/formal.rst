@@ -490,9 +490,9 @@ given here, and none passed:
 
 The same wrappers carry the equality assertions as concurrent SVA. Both forms of each
 assertion, and the reset of the first cycle under ``FORMAL``, come from the macros of
-``dv/formal/dhk_miter_rules.svh``. ``miter_sva`` drives
-all four from ``dv/unit/miter_sva`` with legal commands and fresh random data in each copy
-every cycle, and checks every compared pair again from C++. Its run of 400,000 cycles
+``dv/formal/dhk_miter_rules.svh``. ``miter_sva`` drives all four from
+``dv/unit/miter_sva`` with legal commands and fresh random data in each copy every cycle,
+and checks every compared pair again from C++. Its run of 400,000 cycles
 finishes 313 samplings and 323 messages in dhk_cbd, 102 G, 115 J, 128 PRF and 126 CLEAR in
 dhk_mkeccak, 1,008 messages in dhk_decode and 1,071 selections in dhk_pams. No fault was
 run against the twin.
@@ -726,8 +726,9 @@ the unit RTL are not part of the formal runs, because the units are read with
 
 The compared outputs and the named assumptions also have concurrent SVA forms in the
 wrappers, which four Verilator tests drive with random legal commands and their own random
-data in each copy. Each harness compares the handshake outputs of both copies itself and
-counts what it reached.
+data in each copy. The assertions, and the assumptions of dhk_rng and dhk_xof, take both
+forms from the macros of ``dv/formal/dhk_miter_rules.svh``. Each harness compares the
+handshake outputs of both copies itself and counts what it reached.
 
 .. list-table::
    :header-rows: 1

@@ -1,4 +1,6 @@
 // Two memory interfaces on one command and bus timing, each with its own read and job data.
+`include "dhk_miter_rules.svh"
+
 module dhk_dma_miter
   import dhk_pkg::*;
   import dhk_dma_pkg::*;
@@ -341,16 +343,6 @@ module dhk_dma_miter
 
   // PROPERTIES
 `ifdef FORMAL
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
   // Memory answers only bursts that were issued, and a write only after its last beat. An
   // unasked beat would meet the tracking FIFO empty and read its storage, which has no reset.
   m_read_answered :
@@ -362,41 +354,6 @@ module dhk_dma_miter
   // EK_MODULUS is decided by the ek, which is public, and software is told the outcome.
   m_ek_modulus_public :
   assume property (@(posedge i_clk) !stream_end || same_verdict);
-
-  a_same_done :
-  assert property (@(posedge i_clk) !started_r || done[0] == done[1]);
-  a_same_status :
-  assert property (@(posedge i_clk) !started_r || status[0] == status[1]);
-  a_same_busy :
-  assert property (@(posedge i_clk) !started_r || busy[0] == busy[1]);
-  a_same_stream_valid :
-  assert property (@(posedge i_clk)
-      !started_r || (word_valid[0] == word_valid[1] && coef_valid[0] == coef_valid[1]));
-  a_same_desc :
-  assert property (@(posedge i_clk) !started_r || (desc_req_ready[0] == desc_req_ready[1]
-      && desc_valid[0] == desc_valid[1] && desc_error[0] == desc_error[1]));
-  a_same_comp :
-  assert property (@(posedge i_clk) !started_r || (comp_req_ready[0] == comp_req_ready[1]
-      && comp_done[0] == comp_done[1] && comp_error[0] == comp_error[1]));
-  a_same_aw :
-  assert property (@(posedge i_clk) !started_r || (axi_awvalid[0] == axi_awvalid[1]
-      && (!axi_awvalid[0] || (axi_awaddr[0] == axi_awaddr[1] && axi_awlen[0] == axi_awlen[1]))));
-  a_same_w :
-  assert property (@(posedge i_clk)
-      !started_r || (axi_wvalid[0] == axi_wvalid[1]
-      && (!axi_wvalid[0] || axi_wlast[0] == axi_wlast[1])));
-  a_same_b :
-  assert property (@(posedge i_clk) !started_r || axi_bready[0] == axi_bready[1]);
-  a_same_ar :
-  assert property (@(posedge i_clk) !started_r || (axi_arvalid[0] == axi_arvalid[1]
-      && (!axi_arvalid[0] || (axi_araddr[0] == axi_araddr[1] && axi_arlen[0] == axi_arlen[1]))));
-  a_same_r :
-  assert property (@(posedge i_clk) !started_r || axi_rready[0] == axi_rready[1]);
-  a_same_state :
-  assert property (@(posedge i_clk)
-      !started_r || (same_job && same_channels && same_tracks && same_engines));
-  a_tracks_sound :
-  assert property (@(posedge i_clk) !started_r || tracks_sound);
 `else
   m_read_answered :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -408,40 +365,40 @@ module dhk_dma_miter
   assume property (@(posedge i_clk) disable iff (!i_rst_n) stream_end |->
   (g_copy[0].u_dma.unpack_check_failed == g_copy[1].u_dma.unpack_check_failed)
   );
-
-  a_same_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done[0] == done[1]);
-  a_same_status :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) status[0] == status[1]);
-  a_same_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[0] == busy[1]);
-  a_same_stream_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      word_valid[0] == word_valid[1] && coef_valid[0] == coef_valid[1]);
-  a_same_desc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_req_ready[0] == desc_req_ready[1]
-      && desc_valid[0] == desc_valid[1] && desc_error[0] == desc_error[1]);
-  a_same_comp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) comp_req_ready[0] == comp_req_ready[1]
-      && comp_done[0] == comp_done[1] && comp_error[0] == comp_error[1]);
-  a_same_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) axi_awvalid[0] == axi_awvalid[1]
-      && (!axi_awvalid[0] || (axi_awaddr[0] == axi_awaddr[1] && axi_awlen[0] == axi_awlen[1])));
-  a_same_w :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      axi_wvalid[0] == axi_wvalid[1] && (!axi_wvalid[0] || axi_wlast[0] == axi_wlast[1]));
-  a_same_b :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) axi_bready[0] == axi_bready[1]);
-  a_same_ar :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) axi_arvalid[0] == axi_arvalid[1]
-      && (!axi_arvalid[0] || (axi_araddr[0] == axi_araddr[1] && axi_arlen[0] == axi_arlen[1])));
-  a_same_r :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) axi_rready[0] == axi_rready[1]);
-  a_same_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      same_job && same_channels && same_tracks && same_engines);
-  a_tracks_sound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) tracks_sound);
 `endif
+
+  logic p_stream_valid;
+  logic p_desc;
+  logic p_comp;
+  logic p_aw;
+  logic p_w;
+  logic p_ar;
+
+  assign p_stream_valid = word_valid[0] == word_valid[1] && coef_valid[0] == coef_valid[1];
+  assign p_desc = desc_req_ready[0] == desc_req_ready[1] && desc_valid[0] == desc_valid[1]
+      && desc_error[0] == desc_error[1];
+  assign p_comp = comp_req_ready[0] == comp_req_ready[1] && comp_done[0] == comp_done[1]
+      && comp_error[0] == comp_error[1];
+  assign p_aw = axi_awvalid[0] == axi_awvalid[1]
+      && (!axi_awvalid[0] || (axi_awaddr[0] == axi_awaddr[1] && axi_awlen[0] == axi_awlen[1]));
+  assign p_w = axi_wvalid[0] == axi_wvalid[1] && (!axi_wvalid[0] || axi_wlast[0] == axi_wlast[1]);
+  assign p_ar = axi_arvalid[0] == axi_arvalid[1]
+      && (!axi_arvalid[0] || (axi_araddr[0] == axi_araddr[1] && axi_arlen[0] == axi_arlen[1]));
+
+  `DHK_MITER_START
+
+  `DHK_MITER_EQUAL(a_same_done, done[0] == done[1])
+  `DHK_MITER_EQUAL(a_same_status, status[0] == status[1])
+  `DHK_MITER_EQUAL(a_same_busy, busy[0] == busy[1])
+  `DHK_MITER_EQUAL(a_same_stream_valid, p_stream_valid)
+  `DHK_MITER_EQUAL(a_same_desc, p_desc)
+  `DHK_MITER_EQUAL(a_same_comp, p_comp)
+  `DHK_MITER_EQUAL(a_same_aw, p_aw)
+  `DHK_MITER_EQUAL(a_same_w, p_w)
+  `DHK_MITER_EQUAL(a_same_b, axi_bready[0] == axi_bready[1])
+  `DHK_MITER_EQUAL(a_same_ar, p_ar)
+  `DHK_MITER_EQUAL(a_same_r, axi_rready[0] == axi_rready[1])
+  `DHK_MITER_EQUAL(a_same_state, same_job && same_channels && same_tracks && same_engines)
+  `DHK_MITER_EQUAL(a_tracks_sound, tracks_sound)
 
 endmodule

@@ -1,4 +1,6 @@
 // Two keyslot units on one command and stream timing, each with its own keys and fresh bits.
+`include "dhk_miter_rules.svh"
+
 module dhk_keyslot_miter
   import dhk_pkg::*;
   import dhk_keyslot_pkg::*;
@@ -190,61 +192,37 @@ module dhk_keyslot_miter
 
   // PROPERTIES
 `ifdef FORMAL
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
   // HASH_MISMATCH is a verdict on the dk that software is told.
   m_hash_public :
   assume property (@(posedge i_clk) !i_hash_valid || i_hash_equal[0] == i_hash_equal[1]);
-
-  a_same_streams :
-  assert property (@(posedge i_clk) !started_r || (s_valid[0] == s_valid[1]
-      && z_valid[0] == z_valid[1] && t_valid[0] == t_valid[1]
-      && word_valid[0] == word_valid[1]));
-  a_same_key :
-  assert property (@(posedge i_clk) !started_r || (key_mem_valid[0] == key_mem_valid[1]
-      && kb_valid[0] == kb_valid[1] && (!kb_valid[0] || kb_tag[0] == kb_tag[1])
-      && key_done[0] == key_done[1] && kb_timeout[0] == kb_timeout[1]));
-  a_same_slots :
-  assert property (@(posedge i_clk) !started_r || (slot_valid[0] == slot_valid[1]
-      && slot_pset[0] == slot_pset[1] && slot_policy[0] == slot_policy[1]));
-  a_same_load_done :
-  assert property (@(posedge i_clk) !started_r || load_done[0] == load_done[1]);
-  a_same_busy :
-  assert property (@(posedge i_clk) !started_r || (busy[0] == busy[1]
-      && zeroize_busy[0] == zeroize_busy[1] && sweep_done[0] == sweep_done[1]));
-  a_same_state :
-  assert property (@(posedge i_clk) !started_r || (same_slots && same_engines));
 `else
   m_hash_public :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
       i_hash_valid |-> i_hash_equal[0] == i_hash_equal[1]);
-
-  a_same_streams :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s_valid[0] == s_valid[1]
-      && z_valid[0] == z_valid[1] && t_valid[0] == t_valid[1]
-      && word_valid[0] == word_valid[1]);
-  a_same_key :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) key_mem_valid[0] == key_mem_valid[1]
-      && kb_valid[0] == kb_valid[1] && (!kb_valid[0] || kb_tag[0] == kb_tag[1])
-      && key_done[0] == key_done[1] && kb_timeout[0] == kb_timeout[1]);
-  a_same_slots :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_valid[0] == slot_valid[1]
-      && slot_pset[0] == slot_pset[1] && slot_policy[0] == slot_policy[1]);
-  a_same_load_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_done[0] == load_done[1]);
-  a_same_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[0] == busy[1]
-      && zeroize_busy[0] == zeroize_busy[1] && sweep_done[0] == sweep_done[1]);
-  a_same_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) same_slots && same_engines);
 `endif
+
+  logic p_streams;
+  logic p_key;
+  logic p_slots;
+  logic p_busy;
+
+  assign p_streams = s_valid[0] == s_valid[1] && z_valid[0] == z_valid[1]
+      && t_valid[0] == t_valid[1] && word_valid[0] == word_valid[1];
+  assign p_key = key_mem_valid[0] == key_mem_valid[1] && kb_valid[0] == kb_valid[1]
+      && (!kb_valid[0] || kb_tag[0] == kb_tag[1]) && key_done[0] == key_done[1]
+      && kb_timeout[0] == kb_timeout[1];
+  assign p_slots = slot_valid[0] == slot_valid[1] && slot_pset[0] == slot_pset[1]
+      && slot_policy[0] == slot_policy[1];
+  assign p_busy = busy[0] == busy[1] && zeroize_busy[0] == zeroize_busy[1]
+      && sweep_done[0] == sweep_done[1];
+
+  `DHK_MITER_START
+
+  `DHK_MITER_EQUAL(a_same_streams, p_streams)
+  `DHK_MITER_EQUAL(a_same_key, p_key)
+  `DHK_MITER_EQUAL(a_same_slots, p_slots)
+  `DHK_MITER_EQUAL(a_same_load_done, load_done[0] == load_done[1])
+  `DHK_MITER_EQUAL(a_same_busy, p_busy)
+  `DHK_MITER_EQUAL(a_same_state, same_slots && same_engines)
 
 endmodule

@@ -1,4 +1,6 @@
 // Two polynomial units on one command and stream timing, each with its own coefficients.
+`include "dhk_miter_rules.svh"
+
 module dhk_poly_miter
   import dhk_pkg::*;
   import dhk_poly_pkg::*;
@@ -91,38 +93,12 @@ module dhk_poly_miter
       && g_copy[0].u_poly.u_ctrl.pub_valid_r == g_copy[1].u_poly.u_ctrl.pub_valid_r;
 
   // PROPERTIES
-`ifdef FORMAL
-  logic started_r = 1'b0;
+  `DHK_MITER_START
 
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
-  a_same_busy :
-  assert property (@(posedge i_clk) !started_r || busy[0] == busy[1]);
-  a_same_out_valid :
-  assert property (@(posedge i_clk) !started_r || out_valid[0] == out_valid[1]);
-  a_same_pub_valid :
-  assert property (@(posedge i_clk) !started_r || pub_valid[0] == pub_valid[1]);
-  a_same_control :
-  assert property (@(posedge i_clk) !started_r || same_control);
-  a_same_state :
-  assert property (@(posedge i_clk) !started_r || same_state);
-`else
-  a_same_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[0] == busy[1]);
-  a_same_out_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_valid[0] == out_valid[1]);
-  a_same_pub_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pub_valid[0] == pub_valid[1]);
-  a_same_control :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) same_control);
-  a_same_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) same_state);
-`endif
+  `DHK_MITER_EQUAL(a_same_busy, busy[0] == busy[1])
+  `DHK_MITER_EQUAL(a_same_out_valid, out_valid[0] == out_valid[1])
+  `DHK_MITER_EQUAL(a_same_pub_valid, pub_valid[0] == pub_valid[1])
+  `DHK_MITER_EQUAL(a_same_control, same_control)
+  `DHK_MITER_EQUAL(a_same_state, same_state)
 
 endmodule

@@ -1,4 +1,6 @@
 // Two random sources on one command and draw schedule, each with its own entropy.
+`include "dhk_miter_rules.svh"
+
 module dhk_rng_miter
   import dhk_pkg::*;
   import dhk_rng_pkg::*;
@@ -88,57 +90,18 @@ module dhk_rng_miter
       && g_copy[0].u_rng.u_cbd.cbd_block_r == g_copy[1].u_rng.u_cbd.cbd_block_r;
 
   // PROPERTIES
-`ifdef FORMAL
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
   // The accept pattern follows the entropy, which is independent of every key.
-  m_accept_public :
-  assume property (@(posedge i_clk) same_accept);
+  `DHK_MITER_ASSUME(m_accept_public, same_accept)
 
-  a_same_busy :
-  assert property (@(posedge i_clk) !started_r || busy[0] == busy[1]);
-  a_same_done :
-  assert property (@(posedge i_clk) !started_r || done[0] == done[1]);
-  a_same_es_ready :
-  assert property (@(posedge i_clk) !started_r || es_ready[0] == es_ready[1]);
-  a_same_es_failure :
-  assert property (@(posedge i_clk) !started_r || es_failure[0] == es_failure[1]);
-  a_same_underflow :
-  assert property (@(posedge i_clk) !started_r || underflow[0] == underflow[1]);
-  a_same_res_valid :
-  assert property (@(posedge i_clk) !started_r || res_valid[0] == res_valid[1]);
-  a_same_seed_valid :
-  assert property (@(posedge i_clk) !started_r || seed_valid[0] == seed_valid[1]);
-  a_same_state :
-  assert property (@(posedge i_clk) !started_r || same_state);
-`else
-  m_accept_public :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) same_accept);
+  `DHK_MITER_START
 
-  a_same_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[0] == busy[1]);
-  a_same_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done[0] == done[1]);
-  a_same_es_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) es_ready[0] == es_ready[1]);
-  a_same_es_failure :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) es_failure[0] == es_failure[1]);
-  a_same_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) underflow[0] == underflow[1]);
-  a_same_res_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) res_valid[0] == res_valid[1]);
-  a_same_seed_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seed_valid[0] == seed_valid[1]);
-  a_same_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) same_state);
-`endif
+  `DHK_MITER_EQUAL(a_same_busy, busy[0] == busy[1])
+  `DHK_MITER_EQUAL(a_same_done, done[0] == done[1])
+  `DHK_MITER_EQUAL(a_same_es_ready, es_ready[0] == es_ready[1])
+  `DHK_MITER_EQUAL(a_same_es_failure, es_failure[0] == es_failure[1])
+  `DHK_MITER_EQUAL(a_same_underflow, underflow[0] == underflow[1])
+  `DHK_MITER_EQUAL(a_same_res_valid, res_valid[0] == res_valid[1])
+  `DHK_MITER_EQUAL(a_same_seed_valid, seed_valid[0] == seed_valid[1])
+  `DHK_MITER_EQUAL(a_same_state, same_state)
 
 endmodule

@@ -1,4 +1,6 @@
 // Two sequencers on one job and event stream, for the equivalence proof.
+`include "dhk_miter_rules.svh"
+
 module dhk_seq_miter
   import dhk_pkg::*;
   import dhk_host_pkg::*;
@@ -117,15 +119,7 @@ module dhk_seq_miter
 
   // PROPERTIES
 `ifdef FORMAL
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
+  `DHK_MITER_START
 
   always_ff @(posedge i_clk) begin
     if (started_r) begin

@@ -1,4 +1,6 @@
 // Two public Keccak units on one command and word timing, each with its own rho and ek.
+`include "dhk_miter_rules.svh"
+
 module dhk_xof_miter
   import dhk_pkg::*;
   import dhk_xof_pkg::*;
@@ -86,49 +88,16 @@ module dhk_xof_miter
       && g_copy[0].u_xof.coef_valid_r == g_copy[1].u_xof.coef_valid_r;
 
   // PROPERTIES
-`ifdef FORMAL
-  logic started_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
-  end
-
-  always_comb begin
-    if (!started_r) assume (!i_rst_n);
-  end
-
   // XOF_LIMIT is decided by rho, which is public, and software is told the outcome.
-  m_limit_public :
-  assume property (@(posedge i_clk) short_sample[0] == short_sample[1]);
+  `DHK_MITER_ASSUME(m_limit_public, short_sample[0] == short_sample[1])
 
-  a_same_busy :
-  assert property (@(posedge i_clk) !started_r || busy[0] == busy[1]);
-  a_same_done :
-  assert property (@(posedge i_clk) !started_r || done[0] == done[1]);
-  a_same_coef_valid :
-  assert property (@(posedge i_clk) !started_r || coef_valid[0] == coef_valid[1]);
-  a_same_hash_valid :
-  assert property (@(posedge i_clk) !started_r || hash_valid[0] == hash_valid[1]);
-  a_same_limit :
-  assert property (@(posedge i_clk) !started_r || limit[0] == limit[1]);
-  a_same_state :
-  assert property (@(posedge i_clk) !started_r || same_state);
-`else
-  m_limit_public :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n) short_sample[0] == short_sample[1]);
+  `DHK_MITER_START
 
-  a_same_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy[0] == busy[1]);
-  a_same_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) done[0] == done[1]);
-  a_same_coef_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) coef_valid[0] == coef_valid[1]);
-  a_same_hash_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) hash_valid[0] == hash_valid[1]);
-  a_same_limit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) limit[0] == limit[1]);
-  a_same_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) same_state);
-`endif
+  `DHK_MITER_EQUAL(a_same_busy, busy[0] == busy[1])
+  `DHK_MITER_EQUAL(a_same_done, done[0] == done[1])
+  `DHK_MITER_EQUAL(a_same_coef_valid, coef_valid[0] == coef_valid[1])
+  `DHK_MITER_EQUAL(a_same_hash_valid, hash_valid[0] == hash_valid[1])
+  `DHK_MITER_EQUAL(a_same_limit, limit[0] == limit[1])
+  `DHK_MITER_EQUAL(a_same_state, same_state)
 
 endmodule

@@ -20,4 +20,5 @@ prep -top dhk_dma_miter
 ../../rtl/dma/dhk_dma_unpack.sv
 ../../rtl/dma/dhk_dma_pack.sv
 ../../rtl/dma/dhk_dma.sv
+../../dv/formal/dhk_miter_rules.svh
 ../../dv/formal/dhk_dma_miter.sv

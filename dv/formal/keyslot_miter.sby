@@ -27,4 +27,5 @@ prep -top dhk_keyslot_miter
 ../../rtl/keyslot/dhk_keyslot_z.sv
 ../../rtl/keyslot/dhk_keyslot_key.sv
 ../../rtl/keyslot/dhk_keyslot.sv
+../../dv/formal/dhk_miter_rules.svh
 ../../dv/formal/dhk_keyslot_miter.sv

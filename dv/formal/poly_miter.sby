@@ -25,4 +25,5 @@ prep -top dhk_poly_miter
 ../../rtl/poly/dhk_poly_engine.sv
 ../../rtl/poly/dhk_poly_ctrl.sv
 ../../rtl/poly/dhk_poly.sv
+../../dv/formal/dhk_miter_rules.svh
 ../../dv/formal/dhk_poly_miter.sv

@@ -18,4 +18,5 @@ prep -top dhk_rng_miter
 ../../rtl/rng/dhk_rng_cbd.sv
 ../../rtl/rng/dhk_rng_consumer.sv
 ../../rtl/rng/dhk_rng.sv
+../../dv/formal/dhk_miter_rules.svh
 ../../dv/formal/dhk_rng_miter.sv

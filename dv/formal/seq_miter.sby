@@ -27,4 +27,5 @@ prep -top dhk_seq_miter
 ../../rtl/seq/dhk_seq_rom_pkg.sv
 ../../rtl/seq/dhk_seq_draw.sv
 ../../rtl/seq/dhk_seq.sv
+../../dv/formal/dhk_miter_rules.svh
 ../../dv/formal/dhk_seq_miter.sv

@@ -17,4 +17,5 @@ prep -top dhk_xof_miter
 ../../rtl/lib/dhk_ram_1r1w.sv
 ../../rtl/xof/dhk_xof_pkg.sv
 ../../rtl/xof/dhk_xof.sv
+../../dv/formal/dhk_miter_rules.svh
 ../../dv/formal/dhk_xof_miter.sv

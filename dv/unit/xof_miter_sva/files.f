@@ -1,3 +1,4 @@
 -f rtl/filelists/dhk_xof.f
++incdir+dv/formal
 dv/formal/dhk_xof_miter.sv
 --top-module dhk_xof_miter
