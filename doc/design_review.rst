@@ -288,7 +288,7 @@ reviewed against every way its draw window can close while the unit still takes
 operands: each stop at each phase of each program, reset in mid-job, an abort
 while the DMA still streams into the unit, and a draw skipped while ``dhk_rng``
 is busy. An abort aimed at each of 320 barrier steps across the twelve programs
-(332 aborted jobs) fired no masking assertion. Rows U1 to U5 are the findings.
+(332 aborted jobs) fired no masking assertion. Rows U1 to U6 are the findings.
 
 .. list-table::
    :header-rows: 1
@@ -369,6 +369,22 @@ is busy. An abort aimed at each of 320 barrier steps across the twelve programs
      - ``top_stop_edges:rng_underflow-import768-s`` and
        ``top_stop_edges:rng_underflow-decaps768-read_s``, which fail on the
        earlier RTL, the underflow checks of ``keyslot``, test bug T08.
+   * - U6
+     - DECAPS-512 aborted 20 cycles before the selected K reaches
+       ``dhk_keyslot``, with a zeroize mask that names slot 3. The job stopped
+       at the KS_NOP barrier while ``dhk_pams`` ran on, the zeroize kept the
+       keyslot clock running, and K entered the key register after the
+       abort cycle had cleared it. Its shares stayed there after the ABORTED
+       record. ENCAPS has the same shape with the K of G. An error stop of an
+       ENCAPS after G left K there as well, because only an abort cleared it.
+     - high
+     - ``dhk_keyslot_key`` clears the key register in every ``i_stop`` cycle
+       outside a memory output or an offer, so a K that arrives in the drain is
+       not kept. A K held at a stop raises ``o_busy`` for that cycle, which
+       opens the keyslot clock. ``a_key_dropped_at_stop`` checks it.
+     - ``top_stop_edges:decaps512-abort-select_zeroize``, which fails on the
+       earlier RTL, ``encaps512-abort-g_zeroize`` and
+       ``encaps512-write_error-key``, the stop checks of ``keyslot``.
 
 The reviewer found these sound:
 

@@ -241,7 +241,12 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        ``decaps512-abort-select_zeroize`` aborts 20 cycles before the selected
        K reaches ``dhk_keyslot``, with a zeroize mask that names slot 3, and
        expects the key register of ``dhk_keyslot`` to be zero once the
-       ABORTED job is over. ``keygen512-abort-entropy_stall`` stops the
+       ABORTED job is over. ``encaps512-abort-g_zeroize`` does the same for
+       the K of G in an ENCAPS, and requires K to reach ``dhk_keyslot`` after
+       the stop while the zeroize runs. ``encaps512-write_error-key`` fails
+       the first c burst of an ENCAPS with SLVERR while K is in the key
+       register, and expects DMA_WRITE, no K in memory and an empty key
+       register after the record. ``keygen512-abort-entropy_stall`` stops the
        entropy source during the reseed of a KEYGEN and aborts it. It expects
        the ABORTED record within 30,000 cycles.
    * - ``top_meet``

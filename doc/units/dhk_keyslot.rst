@@ -122,7 +122,7 @@ o_key_done            out  logic                K delivered, taken or timed out
 o_kb_timeout          out  logic                The offer was withdrawn on timeout
 o_zeroize_busy        out  logic                A zeroize is pending or running
 o_sweep_done          out  logic                The reset sweep has finished
-o_busy                out  logic                Any store, load, zeroize or K output active
+o_busy                out  logic                Store, load, zeroize, K output or K at a stop
 ====================  ===  ===================  ==============================================
 
 Commands
@@ -314,7 +314,8 @@ beside it, and the sequencer keeps running the job, randomness windows included,
 the next barrier. A stream cut short would leave that consumer taking coefficients that
 never come. An abort ends a load, withdraws a key-bus offer and clears K.
 
-i_stop ends an open load in the same way but does nothing else. The sequencer raises it
+i_stop ends an open load in the same way and drops K (see Shared secret), but does
+nothing else. The sequencer raises it
 from the cycle after a job stops, when the IMPORT window that draws the refresh bits and
 the residues of the load has already closed. Beats can still arrive then, for example z
 words that the word splitter of dhk_top holds when a HASH_MISMATCH stops the job. A beat
@@ -346,6 +347,18 @@ the delivery of a job that is already running.
 o_key_done pulses when K has been unmasked, taken or withdrawn on timeout. An abort
 clears K at once and cancels a memory output issued in the same cycle. A memory output
 already under way finishes, because a K burst that has started must be completed.
+
+A job that stops for any reason also drops its K while i_stop is high. The job stops at
+its next barrier, but dhk_pams and dhk_mkeccak run on to the end of their enable windows,
+so the selected K or the K of G can reach i_key_valid during the drain. The keyslot clock
+is normally gated then, but a zeroize from the abort mask keeps it running, and K would
+otherwise be loaded. In every i_stop cycle with no memory output under way and no offer
+up, the key register is cleared, and a K arriving in that cycle is not kept. An ENCAPS
+holds K from G through its whole re-encryption, and an error stop in that span has no
+i_abort, so o_busy is held high in the stop cycle while K is held. This opens the clock
+for the cycle that clears it. The drain lasts until every enable window has closed, so
+no K can arrive after it. a_key_dropped_at_stop in dhk_keyslot_key checks that the key
+register is zero in the cycle after such a stop cycle.
 
 Verification
 ------------

@@ -615,6 +615,7 @@ module dhk_keyslot
       .i_bus_start (key_bus_start),
       .i_tag       (i_cmd.tag),
       .i_clear     (key_clear),
+      .i_stop      (i_stop),
       .i_timeout   (i_kb_timeout),
       .o_mem_valid (o_key_mem_valid),
       .o_mem       (o_key_mem),

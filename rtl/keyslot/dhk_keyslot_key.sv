@@ -12,6 +12,7 @@ module dhk_keyslot_key
     input logic        i_bus_start,  // offer K on the key bus
     input tag_t        i_tag,
     input logic        i_clear,      // abort, soft reset or sweep
+    input logic        i_stop,       // job stopped, its K is dropped
     input logic [31:0] i_timeout,
 
     // Memory path
@@ -32,6 +33,9 @@ module dhk_keyslot_key
   // KEY REGISTERS
   key_sh_t key_r;
   key_sh_t key_nxt;
+  logic held_r;  // key_r holds shares
+  logic held_nxt;
+  logic key_drop;
 
   // MEMORY PATH
   // The unmask point registers its enable, so K is presented from the cycle after
@@ -125,18 +129,34 @@ module dhk_keyslot_key
   // KEY UPDATE
   // K is cleared once the unmask point has taken it, or when an offer ends. A clear
   // during the memory path waits for it, because a started K burst must finish.
+  // A stopped job drops its K, also one that dhk_pams or G gives after the stop. The
+  // drain lasts until their enable windows have closed, so no K can arrive after it.
+  // An offer keeps its shares until it ends on its own.
+  assign key_drop = (i_clear || (i_stop && !kb_valid_r)) && !mem_en_r && !mem_open_r;
+
   always_comb begin
-    key_nxt = key_r;
+    key_nxt  = key_r;
+    held_nxt = held_r;
     if (i_key_valid) begin
-      key_nxt = i_key;
+      key_nxt  = i_key;
+      held_nxt = 1'b1;
     end
-    if (mem_open_r || kb_taken || kb_withdraw || (i_clear && !mem_en_r && !mem_open_r)) begin
-      key_nxt = '0;
+    if (mem_open_r || kb_taken || kb_withdraw || key_drop) begin
+      key_nxt  = '0;
+      held_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     key_r <= key_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+    end else begin
+      held_r <= held_nxt;
+    end
   end
 
   assign o_mem_valid = mem_valid_r;
@@ -145,7 +165,9 @@ module dhk_keyslot_key
   assign o_kb_tag = tag_r;
   // The unmask output holds K while mem_valid_r is high, so the clock must run one more
   // cycle to clear it, also when an abort has already released the sequencer's wait.
-  assign o_busy = kb_valid_r || mem_en_r || mem_open_r || mem_valid_r;
+  // A K held at a stop keeps the clock for the cycle that drops it, because the unit
+  // is otherwise gated through the drain.
+  assign o_busy = kb_valid_r || mem_en_r || mem_open_r || mem_valid_r || (i_stop && held_r);
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -183,6 +205,10 @@ module dhk_keyslot_key
 
   a_idle_without_key :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_busy |-> o_mem == '0);
+
+  a_key_dropped_at_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_stop && !kb_valid_r && !mem_en_r && !mem_open_r |=> key_r == '0 && !held_r);
 `endif
 
 endmodule

@@ -34,6 +34,8 @@ constexpr uint64_t KS_FILL_Z = 8;
 constexpr uint64_t KS_KEY_OUT = 17;
 constexpr int KEYGEN_SLOT = 3;
 constexpr uint64_t ABORT_LIMIT = 30000;  // cycles from the abort to its record
+constexpr uint32_t EK_INPUT = DK_AREA + 0x80000;
+constexpr uint32_t C_OUTPUT = OUT_AREA + 0x8000;
 
 bool any_set(const SignalRef& ref) {
   for (size_t i = 0; i < ref.bytes; ++i) {
@@ -140,6 +142,9 @@ class ReviewTest {
   uint64_t watched_cycle = 0;
   uint64_t store_cycle = 0;   // DMA_STORE_K command
   uint64_t key_cycle = 0;     // K shares on i_key of dhk_keyslot
+  bool key_in_zeroize = false;  // a zeroize ran in the cycle of key_cycle
+  bool watch_key_register = false;
+  uint64_t held_cycle = 0;    // first cycle with shares in the key register
   uint64_t k_aw_cycle = 0;    // AW of the K burst
   uint32_t k_addr = 0;
   uint64_t mode_before = MODE_IDLE;
@@ -165,7 +170,11 @@ class ReviewTest {
     ctrl_before = request;
     if (!unmask_cycle && key_unmask_en.value()) unmask_cycle = bench.cycle;
     if (!store_cycle && key_store.value()) store_cycle = bench.cycle;
-    if (!key_cycle && key_valid.value()) key_cycle = bench.cycle;
+    if (!key_cycle && key_valid.value()) {
+      key_cycle = bench.cycle;
+      key_in_zeroize = stores.zeroize_busy();
+    }
+    if (watch_key_register && !held_cycle && any_set(key_shares)) held_cycle = bench.cycle;
     if (k_addr && !k_aw_cycle && bench.top->o_axi_awvalid && bench.top->i_axi_awready &&
         bench.top->o_axi_awaddr == k_addr)
       k_aw_cycle = bench.cycle;
@@ -257,6 +266,8 @@ class ReviewTest {
 
   void clear_observations() {
     job_start = stop_cycle = ctrl_rise = unmask_cycle = watched_cycle = store_cycle = k_aw_cycle = key_cycle = 0;
+    held_cycle = 0;
+    key_in_zeroize = false;
   }
 
   void settle() {
@@ -786,6 +797,121 @@ class ReviewTest {
     jobs.decaps_fresh(DHK_PSET_512, DECAPS_SLOT, decaps_key, "DECAPS after the abort");
   }
 
+  // ABORT BETWEEN G AND ITS KS_NOP
+  // An ENCAPS takes K from G in the cycle of a KS_NOP, which is a barrier as in DECAPS. The
+  // abort comes 20 cycles ahead of K, so the job stops at that barrier while G runs on, and
+  // the zeroize of another slot keeps the keyslot clock running when K arrives.
+  Descriptor encaps_job(uint32_t key_addr) {
+    Descriptor desc;
+    desc.opcode = DHK_OP_ENCAPS;
+    desc.pset = DHK_PSET_512;
+    desc.policy = DHK_POLICY_MEMORY;
+    desc.tag = jobs.next_tag();
+    desc.in_addr = EK_INPUT;
+    desc.out_addr = C_OUTPUT;
+    desc.key_addr = key_addr;
+    bench.mem->write_bytes(desc.in_addr, decaps_key.pair.ek);
+    bench.mem->write_bytes(desc.out_addr, Bytes(0x400, 0x3C));
+    bench.mem->write_bytes(desc.key_addr, Bytes(32, 0x5A));
+    return desc;
+  }
+
+  void encaps_after_stop(const char* what) {
+    clear_observations();
+    JobResult result = sw.run(encaps_job(K_AREA + 0xB00), JOB_LIMIT);
+    TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "%s: status %s", what,
+             status_name(result.record.status));
+    TB_CHECK(bench.mem->written_in(K_AREA + 0xB00, 32) == 32, "%s: K not written", what);
+    settle();
+  }
+
+  void abort_before_g_key() {
+    bench.begin_case("encaps512-abort-g_zeroize");
+    const int other_slot = 3;
+
+    clear_observations();
+    uint64_t call = bench.cycle;
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK);
+    bench.wait_for([&] { return ctrl_rise != 0; }, 1000, "abort request at dhk_seq");
+    uint64_t latency = ctrl_rise - call;
+    settle();
+
+    clear_observations();
+    JobResult result = sw.run(encaps_job(K_AREA + 0x900), JOB_LIMIT);
+    TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "clean ENCAPS status %s",
+             status_name(result.record.status));
+    TB_CHECK(job_start && key_cycle > job_start, "clean ENCAPS: no K on i_key of dhk_keyslot");
+    uint64_t key_at = key_cycle - job_start;
+    settle();
+
+    clear_observations();
+    Descriptor aborted = encaps_job(K_AREA + 0xA00);
+    bench.mem->clear_written();
+    sw.post(aborted);
+    sw.doorbell();
+    bench.wait_for([&] { return job_start != 0; }, 5000, "start of the ENCAPS");
+    uint64_t aim = job_start + key_at - 20;
+    if (aim > bench.cycle + latency) bench.ticks(aim - latency - bench.cycle);
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK | (1u << (DHK_CTRL_ZEROIZE_SHIFT + other_slot)));
+    bool ended = sw.wait_irq(JOB_LIMIT, "interrupt after the aborted ENCAPS");
+    std::vector<Record> records = sw.collect();
+    sw.clear_irq();
+    settle();
+    bench.wait_for([&] { return !stores.zeroize_busy(); }, 5000, "end of the zeroize");
+
+    std::printf("encaps512-abort-g_zeroize: K on i_key at cycle %lu of the clean job; abort request at %lu, drain "
+                "from %lu, K on i_key at %lu of the aborted job %s a zeroize; key register %s\n",
+                (unsigned long)key_at, (unsigned long)(ctrl_rise - job_start),
+                (unsigned long)(stop_cycle ? stop_cycle - job_start : 0),
+                (unsigned long)(key_cycle ? key_cycle - job_start : 0), key_in_zeroize ? "during" : "outside",
+                any_set(key_shares) ? "not zero" : "zero");
+    TB_CHECK(ctrl_rise == aim && stop_cycle && key_cycle >= stop_cycle && key_in_zeroize,
+             "abort request at cycle %lu, drain from %lu and K at %lu of the job (%s a zeroize), so the case misses "
+             "K after the stop",
+             (unsigned long)(ctrl_rise - job_start), (unsigned long)(stop_cycle - job_start),
+             (unsigned long)(key_cycle ? key_cycle - job_start : 0), key_in_zeroize ? "during" : "outside");
+    TB_CHECK(ended && records.size() == 1 && records.front().status == DHK_ST_ABORTED,
+             "aborted ENCAPS: %zu records, status %s", records.size(),
+             records.empty() ? "none" : status_name(records.front().status));
+    TB_CHECK(bench.mem->written_in(aborted.key_addr, 32) == 0, "K written under ABORTED");
+    TB_CHECK(!any_set(key_shares), "the key register of dhk_keyslot holds K shares after the aborted job");
+
+    encaps_after_stop("ENCAPS after the abort");
+  }
+
+  // WRITE ERROR WITH K IN THE KEY REGISTER
+  // An ENCAPS holds K in dhk_keyslot from G until its output phase. A write error on the first
+  // c burst stops the job in between with no abort, and the record of DMA_WRITE must find the
+  // key register empty.
+  void write_error_with_key() {
+    bench.begin_case("encaps512-write_error-key");
+    clear_observations();
+    Descriptor desc = encaps_job(K_AREA + 0xC00);
+    bench.mem->clear_written();
+    uint32_t c_start = desc.out_addr;
+    bench.mem->write_error_rule = [c_start](const tb::AxiTxn& txn) -> uint8_t {
+      return txn.addr == c_start ? AXI_SLVERR : 0;
+    };
+    watch_key_register = true;
+    JobResult result = sw.run(desc, JOB_LIMIT);
+    bench.mem->write_error_rule = nullptr;
+    settle();
+    watch_key_register = false;
+
+    std::printf("encaps512-write_error-key: K into the key register at cycle %lu, drain from %lu of the job, key "
+                "register %s after the record\n",
+                (unsigned long)(held_cycle ? held_cycle - job_start : 0),
+                (unsigned long)(stop_cycle ? stop_cycle - job_start : 0), any_set(key_shares) ? "not zero" : "zero");
+    TB_CHECK(held_cycle && stop_cycle > held_cycle, "K not in the key register ahead of the stop, so the case misses "
+             "its aim");
+    TB_CHECK(result.completed && result.record.status == DHK_ST_DMA_WRITE, "ENCAPS status %s, expected DMA_WRITE",
+             status_name(result.record.status));
+    TB_CHECK(bench.mem->written_in(desc.key_addr, 32) == 0, "K written by the failed ENCAPS");
+    TB_CHECK(!any_set(key_shares), "the key register of dhk_keyslot holds K shares after the failed job");
+
+    encaps_after_stop("ENCAPS after the write error");
+  }
+
   // ABORT WHILE THE ENTROPY SOURCE STALLS
   // A KEYGEN waits in its reseed for entropy words that never come. The abort must still stop
   // the job, which then completes as ABORTED with no further entropy word.
@@ -908,7 +1034,8 @@ TOP_TEST(top_stop_edges) {
   ReviewTest test(argc, argv);
   test.bench.plan({"sweep", "rng_underflow-import768-hz", "decaps512-abort-key_unmask", "rng_underflow-import768-s",
                    "rng_underflow-decaps768-read_s", "rng_underflow-decaps768-last_word", "decaps768-dry-then-zeroize", "import512-hash_mismatch-then-decaps",
-                   "decaps512-abort-store_k", "decaps512-abort-select_zeroize", "keygen512-abort-entropy_stall",
+                   "decaps512-abort-store_k", "decaps512-abort-select_zeroize", "encaps512-abort-g_zeroize",
+                   "encaps512-write_error-key", "keygen512-abort-entropy_stall",
                    "keygen512-abort-fill_z_next",
                    "decaps512-abort-key_out_issue", "keygen512-abort-fill_z_issue"});
   test.start();
@@ -921,6 +1048,8 @@ TOP_TEST(top_stop_edges) {
   test.decaps_after_failed_import();
   test.abort_ahead_of_k_burst();
   test.abort_before_selected_key();
+  test.abort_before_g_key();
+  test.write_error_with_key();
   test.abort_in_entropy_stall();
   test.abort_at_keyslot_command("keygen512-abort-fill_z_next", KS_FILL_Z, 1, [&test] { return test.keygen_job(); });
   test.abort_at_keyslot_command("decaps512-abort-key_out_issue", KS_KEY_OUT, 0,

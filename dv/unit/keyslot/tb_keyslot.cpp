@@ -1165,6 +1165,31 @@ int main(int argc, char** argv) {
            "K not cleared after the withdrawal");
   bench.wait_not_busy();
 
+  // K DROPPED AT A STOP
+  // A K held at a stop keeps the unit busy for the stop cycle, which clears it. A K that
+  // arrives in a stop cycle is not kept either.
+  auto key_f = random_key_shares(bench.rng());
+  load_key(bench, key_f);
+  TB_CHECK(!bench.top()->o_busy, "busy with K held and no stop");
+  bench.top()->i_stop = 1;
+  bench.top()->eval();
+  TB_CHECK(bench.top()->o_busy, "not busy in a stop cycle with K held");
+  bench.tick();
+  TB_CHECK(!bench.top()->o_busy, "still busy after the stop cycle");
+  bench.clear_streams();
+  bench.command(encode_cmd(KS_KEY_OUT, 0));
+  bench.idle(6);
+  TB_CHECK(bench.key_mem_beats.size() == 1 && bench.key_mem_beats[0].second == kZeroKey,
+           "K kept through a stop");
+  bench.top()->i_stop = 1;
+  load_key(bench, key_f);
+  bench.clear_streams();
+  bench.command(encode_cmd(KS_KEY_OUT, 0));
+  bench.idle(6);
+  TB_CHECK(bench.key_mem_beats.size() == 1 && bench.key_mem_beats[0].second == kZeroKey,
+           "K taken in a stop cycle");
+  bench.wait_not_busy();
+
   // POLICY OF THE COMMAND
   // K goes where the command says, whatever the policy stored in the slot it names.
   bench.top()->i_kb_timeout = 100;
