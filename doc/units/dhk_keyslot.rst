@@ -314,13 +314,13 @@ beside it, and the sequencer keeps running the job, randomness windows included,
 the next barrier. A stream cut short would leave that consumer taking coefficients that
 never come. An abort ends a load, withdraws a key-bus offer and clears K.
 
-i_stop ends an open load in the same way and drops K (see Shared secret), but does
-nothing else. The sequencer raises it
-from the cycle after a job stops, when the IMPORT window that draws the refresh bits and
-the residues of the load has already closed. Beats can still arrive then, for example z
-words that the word splitter of dhk_top holds when a HASH_MISMATCH stops the job. A beat
-in a cycle with i_abort or i_stop is dropped before it reaches the refresh of s or z, and
-so is every later beat of the stopped load. The slot stays open for the KS_DISCARD of the
+i_stop ends an open load in the same way and drops K, as described under Shared
+secret, but does nothing else. The sequencer raises it from the cycle after a job
+stops, when the IMPORT window that draws the refresh bits and the residues of the load
+has already closed. Beats can still arrive then, for example z words that the word
+splitter of dhk_top holds when a HASH_MISMATCH stops the job. A beat in a cycle with
+i_abort or i_stop is dropped before it reaches the refresh of s or z, and so is every
+later beat of the stopped load. The slot stays open for the KS_DISCARD of the
 clear program, which zeroizes it. a_no_gadget_beat_after_stop checks that no write beat
 enters either refresh from an abort or a stop up to the next load command.
 
@@ -392,6 +392,8 @@ is ``dhk::sha3_256`` of the encoded ek. The testbench checks:
   the run,
 - the key bus with a sink that takes K, a sink that holds ready low until the timeout
   (50 and 0), withdrawal on abort, and the lock,
+- a K held at a stop: o_busy high in the stop cycle and low after it, and a memory output
+  of zero afterwards, and the same zero output for a K presented in a stop cycle,
 - every stream latency and busy time in the tables above,
 - a READ_S pass with dry residues from coefficient 34 on: 256 beats, the first ones with the
   key's values and every later one with zero shares, the slot empty at once and zero after
