@@ -382,9 +382,9 @@ is busy. An abort aimed at each of 320 barrier steps across the twelve programs
        outside a memory output or an offer, so a K that arrives in the drain is
        not kept. A K held at a stop raises ``o_busy`` for that cycle, which
        opens the keyslot clock. ``a_key_dropped_at_stop`` checks it.
-     - ``top_stop_edges:decaps512-abort-select_zeroize``, which fails on the
-       earlier RTL, ``encaps512-abort-g_zeroize`` and
-       ``encaps512-write_error-key``, the stop checks of ``keyslot``.
+     - ``top_stop_edges:decaps512-abort-select_zeroize``,
+       ``encaps512-abort-g_zeroize`` and ``encaps512-write_error-key``, which
+       fail on the earlier RTL, the stop checks of ``keyslot``.
 
 The reviewer found these sound:
 
