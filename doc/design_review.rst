@@ -476,7 +476,8 @@ of these pairs, so each was shown in the unit test only.
 Checks against the interface specification
 ------------------------------------------
 
-A top-level case written from the status rules of the interface gave row E1.
+Top-level cases written from the status rules of the interface gave rows E1
+and E2.
 
 .. list-table::
    :header-rows: 1
@@ -504,3 +505,14 @@ A top-level case written from the status rules of the interface gave row E1.
        ``top_import_errors`` and ``top_stops``, and unit test ``seq``
        (EK_MODULUS on the first and the last t-hat stream of IMPORT, which
        fails with the earlier table).
+   * - E2
+     - IMPORT-768 with a value of q in the first ek coefficient and a read
+       error on the last dk byte. Once E1 let the job read H(ek) and z, the
+       read error still lost to the EK_MODULUS taken first, because the first
+       error of a job was kept. The interface gives DMA_READ, since
+       EK_MODULUS counts only for an input read whole and without error.
+     - low
+     - ``dhk_seq`` lets a DMA_READ or ES_FAILURE replace a held EK_MODULUS.
+       Every other error still keeps the first status.
+     - ``top_import_errors:ek_modulus_then_dma_read``, which fails on the
+       earlier RTL.

@@ -433,7 +433,10 @@ module dhk_seq
       phase_nxt = step.phase;
     end
 
-    if (mode_r == MODE_RUN && error_now && !failed_r) begin
+    // EK_MODULUS counts only for an input read whole and without error, so a read or
+    // entropy error met after it takes its place.
+    if (mode_r == MODE_RUN && error_now && (!failed_r || (status_r == ST_EK_MODULUS
+        && error_status inside {ST_DMA_READ, ST_ES_FAILURE}))) begin
       failed_nxt = 1'b1;
       status_nxt = error_status;
     end
