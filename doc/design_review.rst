@@ -413,3 +413,34 @@ A read-through of ``dhk_xof`` against the programs that drive it gave row F1.
        only on these commands.
      - ``top_entropy_errors:xof_limit_held-encaps768``, which fails on the
        earlier RTL, and the HASH check of the ``xof_limit`` unit test.
+
+Review of the abort edges
+-------------------------
+
+Top-level cases that aim an abort at single cycles of a clean run of the same
+job gave the rows below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - A1
+     - Abort whose request reaches ``dhk_seq`` in the issue cycle of
+       KS_KEY_OUT (DECAPS-512, job cycle 9630) or KS_FILL_Z (KEYGEN-512,
+       cycle 6897). ``dhk_keyslot`` drops every command but a read in the
+       cycle of its abort, while ``dhk_seq`` set its pending flag for the
+       command and its WAIT_KEYSLOT step waited on a done that never came.
+       The job hung in RUN until ``i_rst_n``. ENCAPS has the same step.
+     - high
+     - The pending flag is not set for a command that ``dhk_keyslot``
+       dropped, so the step ends and the job stops at the next barrier.
+       ``a_keyslot_wait_on_taken_command`` in ``dhk_seq`` checks that the
+       flag rises only for a command the unit took.
+     - ``top_stop_edges:decaps512-abort-key_out_issue`` and
+       ``top_stop_edges:keygen512-abort-fill_z_issue``, which fail on the
+       earlier RTL.

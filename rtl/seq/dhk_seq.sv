@@ -342,6 +342,11 @@ module dhk_seq
   logic dma_open_r;
   logic ks_open_r;
   logic rng_open_r;
+  logic ks_cmd_dropped;
+
+  // dhk_keyslot drops every command but a read in the cycle of its abort
+  assign ks_cmd_dropped = issue_r[UNIT_KEYSLOT] && o_ks_abort
+      && !(ks_cmd_r.op inside {KS_READ_S, KS_READ_Z, KS_READ_T, KS_READ_RHO, KS_READ_HEK});
 
   always_comb begin
     for (int u = 0; u < UNITS; u++) begin
@@ -357,7 +362,8 @@ module dhk_seq
     dma_pending_nxt = (dma_pending_r && !i_dma_done) || dma_open_r;
     // A load or key output that a stop cut short never reports done. The clear step ends
     // it with a discard or the keyslot abort, so the wait is dropped when the clear starts.
-    ks_pending_nxt  = (ks_pending_r && !ks_done && !o_ks_abort && !clear_start) || ks_open_r;
+    ks_pending_nxt = (ks_pending_r && !ks_done && !o_ks_abort && !clear_start)
+        || (ks_open_r && !ks_cmd_dropped);
     rng_pending_nxt = (rng_pending_r && !i_rng_done) || rng_open_r;
   end
 
@@ -757,6 +763,18 @@ module dhk_seq
 
   a_no_keyslot_command_in_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ks_stop |-> !o_ks_cmd_valid);
+
+  // COMMANDS DROPPED IN THE ABORT CYCLE
+  // A wait on the keyslot starts only for a command that the unit took, because no done
+  // follows a dropped one.
+  logic ks_read_command;
+
+  assign ks_read_command = o_ks_cmd.op inside {KS_READ_S, KS_READ_Z, KS_READ_T, KS_READ_RHO,
+      KS_READ_HEK};
+
+  a_keyslot_wait_on_taken_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !ks_pending_r && ks_pending_nxt |-> o_ks_cmd_valid && (!o_ks_abort || ks_read_command));
 
   // KEY DELIVERY
   // dhk_host fixes the policy of a job at its descriptor checks. The job keeps it to the end,
