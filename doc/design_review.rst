@@ -444,3 +444,18 @@ job gave the rows below.
      - ``top_stop_edges:decaps512-abort-key_out_issue`` and
        ``top_stop_edges:keygen512-abort-fill_z_issue``, which fail on the
        earlier RTL.
+   * - A2
+     - Abort accepted at DECAPS-512 job cycle 9633, whose request reaches
+       ``dhk_seq`` at 9635 in the issue cycle of DMA_STORE_K. The command sits
+       in the last step, which is never stopped, and the whole K burst (9637
+       on) was written under an ABORTED record. The interface specification
+       allows K in memory after an abort only for a burst that had started.
+     - medium
+     - A DMA_STORE_K that meets a request in its issue cycle is withheld from
+       ``dhk_dma`` and sets no pending flag, so the job ends with no K burst.
+       An earlier request stops the job at the barrier in front of the step.
+       ENCAPS shares the step. The key-bus offer is covered by A1, because
+       KS_KEY_OUT is dropped in the abort cycle. ``a_no_key_store_in_request``
+       and ``a_dma_wait_on_taken_command`` check it.
+     - ``top_stop_edges:decaps512-abort-store_k``, which fails on the earlier
+       RTL.

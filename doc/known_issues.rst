@@ -124,6 +124,12 @@ Design weaknesses
   draw window crosses. The longest wait is the J stretch of DECAPS (1,464,
   2,548 and 3,394 cycles at the three sizes). The specification promises no
   bound for a stop with a job running.
+* An abort takes effect when its CTRL write is accepted, but its request
+  reaches ``dhk_seq`` two cycles later. A DMA_STORE_K that the request meets
+  in its issue cycle is withheld, but an abort accepted one to three cycles
+  later than that, still ahead of the K burst, lets the whole K be written
+  under an ABORTED record. Closing the gap needs a path from
+  ``dhk_host`` to ``dhk_dma`` that does not pass through ``dhk_seq``.
 * The message conversion takes 18 residues a bit although it uses six, and the
   key selection of ``dhk_pams`` draws 936 bits against 768 in the original
   budget. The ``dhk_pams`` row windows also start 5 cycles before and end 2

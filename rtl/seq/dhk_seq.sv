@@ -343,10 +343,16 @@ module dhk_seq
   logic ks_open_r;
   logic rng_open_r;
   logic ks_cmd_dropped;
+  logic key_store_dropped;
 
   // dhk_keyslot drops every command but a read in the cycle of its abort
   assign ks_cmd_dropped = issue_r[UNIT_KEYSLOT] && o_ks_abort
       && !(ks_cmd_r.op inside {KS_READ_S, KS_READ_Z, KS_READ_T, KS_READ_RHO, KS_READ_HEK});
+
+  // A K store met by a request in its issue cycle is withheld from dhk_dma. The last step of
+  // a job is never stopped, and the burst would otherwise start two cycles after the request.
+  assign key_store_dropped = issue_r[UNIT_DMA] && dma_cmd_r.op == DMA_STORE_K
+      && mode_r == MODE_RUN && ctrl_request;
 
   always_comb begin
     for (int u = 0; u < UNITS; u++) begin
@@ -359,7 +365,7 @@ module dhk_seq
       end
     end
 
-    dma_pending_nxt = (dma_pending_r && !i_dma_done) || dma_open_r;
+    dma_pending_nxt = (dma_pending_r && !i_dma_done) || (dma_open_r && !key_store_dropped);
     // A load or key output that a stop cut short never reports done. The clear step ends
     // it with a discard or the keyslot abort, so the wait is dropped when the clear starts.
     ks_pending_nxt = (ks_pending_r && !ks_done && !o_ks_abort && !clear_start)
@@ -620,7 +626,7 @@ module dhk_seq
     end
   end
 
-  assign o_dma_cmd_valid = issue_r[UNIT_DMA];
+  assign o_dma_cmd_valid = issue_r[UNIT_DMA] && !key_store_dropped;
   assign o_dma_cmd = dma_cmd_r;
   assign o_dma_dest = dma_dest_r;
   assign o_poly_cmd_valid = issue_r[UNIT_POLY];
@@ -765,8 +771,8 @@ module dhk_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ks_stop |-> !o_ks_cmd_valid);
 
   // COMMANDS DROPPED IN THE ABORT CYCLE
-  // A wait on the keyslot starts only for a command that the unit took, because no done
-  // follows a dropped one.
+  // A wait on the keyslot or dhk_dma starts only for a command that the unit took, because
+  // no done follows a dropped one.
   logic ks_read_command;
 
   assign ks_read_command = o_ks_cmd.op inside {KS_READ_S, KS_READ_Z, KS_READ_T, KS_READ_RHO,
@@ -775,6 +781,14 @@ module dhk_seq
   a_keyslot_wait_on_taken_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !ks_pending_r && ks_pending_nxt |-> o_ks_cmd_valid && (!o_ks_abort || ks_read_command));
+
+  a_dma_wait_on_taken_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !dma_pending_r && dma_pending_nxt |-> o_dma_cmd_valid);
+
+  a_no_key_store_in_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mode_r == MODE_RUN && ctrl_request |-> !(o_dma_cmd_valid && o_dma_cmd.op == DMA_STORE_K));
 
   // KEY DELIVERY
   // dhk_host fixes the policy of a job at its descriptor checks. The job keeps it to the end,
