@@ -459,3 +459,25 @@ job gave the rows below.
        and ``a_dma_wait_on_taken_command`` check it.
      - ``top_stop_edges:decaps512-abort-store_k``, which fails on the earlier
        RTL.
+   * - A3
+     - Abort of a KEYGEN while the entropy source stalls in its reseed. A
+       WAIT_RNG step ended only on the done of the reseed and ``dhk_rng`` did
+       not see the abort, so the job completed as ABORTED only once the source
+       delivered again. The drain of DECAPS, ENCAPS and IMPORT waits on the
+       reseed the same way.
+     - medium
+     - ``dhk_seq`` drives ``o_rng_abort`` while a request is present in RUN or
+       DRAIN. ``dhk_rng`` then holds ``o_es_ready`` low and ends a reseed or
+       secret draw with its done, the partial reseed value and the seed shares
+       cleared. The step after every WAIT_RNG step is a barrier, so the job
+       stops before any draw. ``a_abort_ends_draw`` in ``dhk_rng`` checks the
+       cycle after.
+     - ``top_stop_edges:keygen512-abort-entropy_stall``, which fails on the
+       earlier RTL.
+
+Two gaps remain. A request reaches ``dhk_seq`` two cycles after its CTRL write
+is accepted, and a K burst starts two cycles after DMA_STORE_K, so an abort
+accepted in the three cycles before the burst still lets K be written after
+the abort took effect, under an ABORTED record. An error stop while the entropy source stalls still waits
+for the source, because ``o_rng_abort`` follows control requests only. Both
+are listed in the known issues.

@@ -130,6 +130,10 @@ Design weaknesses
   later than that, still ahead of the K burst, lets the whole K be written
   under an ABORTED record. Closing the gap needs a path from
   ``dhk_host`` to ``dhk_dma`` that does not pass through ``dhk_seq``.
+* ``o_rng_abort`` follows control requests only. A job that stops on an
+  error while the entropy source stalls in its reseed (a read error on the
+  load beside it, for example) still drains only once the source delivers
+  again or reports an error.
 * The message conversion takes 18 residues a bit although it uses six, and the
   key selection of ``dhk_pams`` draws 936 bits against 768 in the original
   budget. The ``dhk_pams`` row windows also start 5 cycles before and end 2

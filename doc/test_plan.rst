@@ -67,6 +67,9 @@ testbench of their own.
      - Trivium keystream against the model's Trivium, steering by
        ``rand_alloc_t``, outputs held while nothing draws, the 768-bit cap,
        residues below q, and long runs in which neither buffer runs dry.
+       ``abort_in_draw`` raises ``i_abort`` in a stalled reseed, secret draw
+       and pair draw, and with each command accepted under it, and expects
+       the done in the next cycle with no word taken and zero seed shares.
    * - ``rng_reject``
      - RNG_UNDERFLOW with both chunk buses forced to reject every chunk
        through Verilator forceable signals. A full general buffer lasts 27

@@ -71,6 +71,7 @@ i_cmd_valid        in     logic                   Command strobe, accepted only 
 i_cmd              in     rng_cmd_t               Command
 o_busy             out    logic                   A command is running
 o_done             out    logic                   One-cycle pulse at the end of a command
+i_abort            in     logic                   Job stopping on a control request (level)
 i_es_valid         in     logic                   Entropy word offered
 o_es_ready         out    logic                   Word taken with valid high and error low
 i_es_data          in     logic [31:0]            Entropy word
@@ -128,6 +129,15 @@ every cycle with o_es_ready high, with or without a word on offer. In such a cyc
 is taken, and in the next cycle o_done and o_es_failure are high and o_es_ready is low. A
 secret draw clears all three seed shares at the error. The assertion a_es_error_ends_draw
 checks the next cycle.
+
+i_abort comes from o_rng_abort of dhk_seq and is high while a job stops on an abort or a
+soft reset. o_es_ready is low in every cycle with i_abort high, so an aborted job takes no
+further entropy word. An RNG_RESEED or RNG_SECRET that sees i_abort ends in that cycle, and
+in the next cycle o_done is high, o_es_failure is unchanged, and the partial reseed value
+and all seed shares are zero. The instances keep their state, and the sequencer stops at
+the barrier after the wait, before any draw, and then issues RNG_CLEAR. Without this a
+stalled entropy source would hold the aborted job until it delivered again. The assertion
+a_abort_ends_draw checks the next cycle.
 
 Residue sampler
 ---------------

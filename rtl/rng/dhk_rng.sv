@@ -9,6 +9,7 @@ module dhk_rng
     input  rng_cmd_t                         i_cmd,
     output logic                             o_busy,
     output logic                             o_done,
+    input  logic                             i_abort,          // job stopping on a request
     // Entropy source
     input  logic                             i_es_valid,
     output logic                             o_es_ready,
@@ -84,6 +85,7 @@ module dhk_rng
   logic pair_r;  // SECRET of two seeds
 
   logic cmd_accept;
+  logic draw_abort;
   logic es_take;
   logic es_error;
   logic reseed_last;
@@ -95,8 +97,10 @@ module dhk_rng
   assign idle = (state_r == ST_IDLE);
   assign fill = (state_r == ST_FILL);
   assign cmd_accept = i_cmd_valid && idle;
-  // Ready is gated with the reset so that no word is taken before the state is known.
-  assign o_es_ready = i_rst_n && ((state_r == ST_RESEED) || (state_r == ST_SECRET));
+  assign draw_abort = i_abort && (state_r == ST_RESEED || state_r == ST_SECRET);
+  // Ready is gated with the reset so that no word is taken before the state is known, and
+  // with the abort so that an aborted job takes no further word.
+  assign o_es_ready = i_rst_n && !i_abort && ((state_r == ST_RESEED) || (state_r == ST_SECRET));
   // The port is synchronous, and an error cycle takes no word whatever i_es_valid shows
   assign es_error = o_es_ready && i_es_error;
   assign es_take = o_es_ready && i_es_valid && !i_es_error;
@@ -131,8 +135,13 @@ module dhk_rng
         end
       end
 
+      // An abort ends a draw stalled on the source. The done lets the sequencer drain, and
+      // the step after every RNG wait is a barrier, so the job stops before any draw.
       ST_RESEED, ST_SECRET: begin
-        if (es_error) begin
+        if (i_abort) begin
+          state_nxt = ST_IDLE;
+          done_nxt  = 1'b1;
+        end else if (es_error) begin
           state_nxt = ST_IDLE;
           es_failure_nxt = 1'b1;
           done_nxt = 1'b1;
@@ -196,13 +205,15 @@ module dhk_rng
   // cleared in the cycle that loads the instances.
   logic [RESEED_W-ES_W-1:0] reseed_r;
   logic [RESEED_W-1:0] reseed_full;
+  logic reseed_clear;
 
-  assign reseed_full = {i_es_data, reseed_r};
+  assign reseed_full  = {i_es_data, reseed_r};
+  assign reseed_clear = load || (cmd_accept && i_cmd.op == RNG_CLEAR) || draw_abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reseed_r <= '0;
-    end else if (load || (cmd_accept && i_cmd.op == RNG_CLEAR)) begin
+    end else if (reseed_clear) begin
       reseed_r <= '0;
     end else if (state_r == ST_RESEED && es_take) begin
       reseed_r <= reseed_full[RESEED_W-1:ES_W];
@@ -223,10 +234,11 @@ module dhk_rng
   key_sh_t seed_r;
   key_sh_t seed_second_r;
 
-  assign group_end  = pair_r ? GROUP_WORD_W'(2 * SEED_WORDS) : GROUP_WORD_W'(SEED_WORDS);
-  assign seed_take  = state_r == ST_SECRET && es_take;
-  assign seed_keep  = group_word_r != group_end;
-  assign seed_clear = (cmd_accept && i_cmd.op != RNG_RESEED) || (state_r == ST_SECRET && es_error);
+  assign group_end = pair_r ? GROUP_WORD_W'(2 * SEED_WORDS) : GROUP_WORD_W'(SEED_WORDS);
+  assign seed_take = state_r == ST_SECRET && es_take;
+  assign seed_keep = group_word_r != group_end;
+  assign seed_clear = (cmd_accept && i_cmd.op != RNG_RESEED)
+      || (state_r == ST_SECRET && es_error) || draw_abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -558,6 +570,10 @@ module dhk_rng
   a_es_ready_only_drawing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_es_ready |-> state_r == ST_RESEED || state_r == ST_SECRET);
+  a_abort_ends_draw :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      draw_abort |=> idle && o_done
+      && !o_seed_valid && o_seed == '0 && o_seed_second == '0 && reseed_r == '0);
   a_es_error_ends_draw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       es_error |=> !o_es_ready && o_es_failure && o_done);

@@ -51,6 +51,7 @@ module dhk_seq
     output cbd_cmd_t                    o_cbd_cmd,
     output logic                        o_rng_cmd_valid,
     output rng_cmd_t                    o_rng_cmd,
+    output logic                        o_rng_abort,
     output logic                        o_ks_cmd_valid,
     output ks_cmd_t                     o_ks_cmd,
     output logic                        o_ks_abort,
@@ -525,6 +526,10 @@ module dhk_seq
   // zeroize while the job drains.
   assign o_ks_abort = ctrl_request && !ctrl_seen_r && mode_r != MODE_SWEEP;
   assign o_ks_abort_zeroize = i_ctrl_zeroize;
+
+  // dhk_rng ends a reseed or secret draw on this level, because a draw stalled on the entropy
+  // source would otherwise hold the wait or the drain until the source delivers again.
+  assign o_rng_abort = ctrl_request && (mode_r == MODE_RUN || mode_r == MODE_DRAIN);
 
   // A stop closes the draw windows that last to the end of the program, while a load can still
   // have beats on their way to the keyslot. The keyslot ends the load on this signal and takes

@@ -155,6 +155,7 @@ module dhk_top
   cbd_cmd_t cbd_cmd;
   logic rng_cmd_valid;
   rng_cmd_t rng_cmd;
+  logic rng_abort;  // job stopping on a request
   logic ks_cmd_valid;
   ks_cmd_t ks_cmd;
   logic ks_abort;
@@ -456,6 +457,7 @@ module dhk_top
       .o_cbd_cmd         (cbd_cmd),
       .o_rng_cmd_valid   (rng_cmd_valid),
       .o_rng_cmd         (rng_cmd),
+      .o_rng_abort       (rng_abort),
       .o_ks_cmd_valid    (ks_cmd_valid),
       .o_ks_cmd          (ks_cmd),
       .o_ks_abort        (ks_abort),
@@ -834,6 +836,7 @@ module dhk_top
       .i_cmd          (rng_cmd),
       .o_busy         (rng_busy),
       .o_done         (rng_done),
+      .i_abort        (rng_abort),
       .i_es_valid     (i_es_valid),
       .o_es_ready     (o_es_ready),
       .i_es_data      (i_es_data),

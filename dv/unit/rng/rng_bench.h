@@ -219,6 +219,7 @@ struct Bench {
   void reset() {
     top.i_rst_n = 0;
     top.i_cmd_valid = 0;
+    top.i_abort = 0;
     top.i_es_valid = 0;
     top.i_es_error = 0;
     top.i_alloc = 0;

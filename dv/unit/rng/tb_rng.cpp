@@ -200,6 +200,64 @@ void reset_in_fill(Bench& b) {
   TB_CHECK(assertions(b) == fired, "assertion fired around a reset in the fill");
 }
 
+// ABORT IN A STALLED DRAW
+// A job that stops on an abort holds i_abort high while the source stalls. A reseed or a
+// secret draw, also one accepted under the abort, must end with its done, take no word and
+// leave the seed shares zero, and the next reseed must give the stream of its own words.
+bool seeds_zero(Bench& b) {
+  bool zero = true;
+  for (int i = 0; i < 24; ++i) zero = zero && b.top.o_seed[i] == 0 && b.top.o_seed_second[i] == 0;
+  return zero;
+}
+
+void abort_in_draw(Bench& b) {
+  tb::begin_case("rng", "abort_in_draw");
+  long fired = assertions(b);
+  restart(b);
+  const int reseed = 1, secret = 2, secret_pair = 6;
+  for (int op : {reseed, secret, secret_pair}) {
+    for (bool under_abort : {false, true}) {
+      b.top.i_abort = under_abort;
+      b.command(op);
+      int taken = 0;
+      for (int w = 0; w < 12 && !under_abort; ++w) {
+        b.top.i_es_valid = 1;
+        b.top.i_es_data = static_cast<uint32_t>(b.rng()) | 1u;
+        b.top.eval();
+        taken += b.top.o_es_ready;
+        b.step();
+        if (op == reseed && taken == 5) break;
+      }
+      b.top.i_es_valid = 0;
+      for (int i = 0; i < 50 && !under_abort; ++i) b.step();
+      TB_CHECK(b.top.o_busy && !b.top.o_done, "command %d ended before the abort", op);
+      TB_CHECK(under_abort || op == reseed || !seeds_zero(b), "command %d: no seed word taken before the abort",
+               op);
+
+      b.top.i_abort = 1;
+      b.top.i_es_valid = 1;
+      b.top.i_es_data = static_cast<uint32_t>(b.rng());
+      b.top.eval();
+      TB_CHECK(!b.top.o_es_ready, "command %d: entropy word taken beside the abort", op);
+      b.step();
+      b.top.i_es_valid = 0;
+      TB_CHECK(b.top.o_done && !b.top.o_busy, "command %d did not end on the abort", op);
+      TB_CHECK(!b.top.o_es_failure && !b.top.o_seed_valid, "command %d: failure or seed flag after the abort", op);
+      TB_CHECK(seeds_zero(b), "command %d: seed shares left after the abort", op);
+      for (int i = 0; i < 3; ++i) {
+        b.step();
+        TB_CHECK(!b.top.o_busy && !b.top.o_done && !b.top.o_es_ready, "command %d: activity after the abort", op);
+      }
+      b.top.i_abort = 0;
+    }
+  }
+
+  b.reseed(tb_checks);
+  for (int i = 0; i < 500; ++i) b.draw(b.random_alloc(), tb_checks);
+  check_counters(b, "reseed after the aborts");
+  TB_CHECK(assertions(b) == fired, "assertion fired around an abort");
+}
+
 // OUTPUTS HELD WHILE BUSY
 // No consumer draws during RNG_RESEED or RNG_SECRET, so nothing a consumer reads may move
 // from the command to its done.
@@ -592,7 +650,7 @@ int main(int argc, char** argv) {
   b.context.errorLimit(1 << 30);
   tb::plan_cases("rng", {"flag_table", "reseed_with_draw", "reseed_stall", "reset_in_fill",
                          "held_while_busy", "clear_with_draw", "cbd_tail_under_command",
-                         "underflow_in_reseed_cycle"});
+                         "underflow_in_reseed_cycle", "abort_in_draw"});
   flag_table(b);
   reseed_with_draw(b);
   reseed_stall(b);
@@ -601,6 +659,7 @@ int main(int argc, char** argv) {
   clear_with_draw(b);
   cbd_tail_under_command(b);
   underflow_in_reseed_cycle(b);
+  abort_in_draw(b);
 
   b.top.final();
   return tb::finish("rng", tb_checks);

@@ -53,6 +53,7 @@ module dhk_rng_cbd_tb
       .i_cmd          (i_rng_cmd),
       .o_busy         (o_rng_busy),
       .o_done         (rng_done),
+      .i_abort        (1'b0),
       .i_es_valid     (i_es_valid),
       .o_es_ready     (o_es_ready),
       .i_es_data      (i_es_data),
