@@ -439,8 +439,12 @@ job gave the rows below.
      - high
      - The pending flag is not set for a command that ``dhk_keyslot``
        dropped, so the step ends and the job stops at the next barrier.
-       ``a_keyslot_wait_on_taken_command`` in ``dhk_seq`` checks that the
-       flag rises only for a command the unit took.
+       ``dhk_top_keygen_words`` follows the same rule for the H(ek) and z
+       words, which only the keyslot takes, so that the KS_DISCARD of the
+       clear program does not meet a running z stream.
+       ``a_keyslot_wait_on_taken_command`` in ``dhk_seq`` and
+       ``a_keyslot_stream_ends_on_abort`` in ``dhk_top_keygen_words`` check
+       both.
      - ``top_stop_edges:decaps512-abort-key_out_issue`` and
        ``top_stop_edges:keygen512-abort-fill_z_issue``, which fail on the
        earlier RTL.

@@ -77,7 +77,8 @@ dhk_top_lane_feed          Passes the 256 coefficients of one POLY_STORE to the 
 dhk_top_keygen_words       Key generation words: rho from o_rho of G to dhk_xof and
                            dhk_dma (64-bit) and to dhk_keyslot (32-bit), H(ek) and the z
                            shares (o_seed_second of dhk_rng) to dhk_keyslot, in cycles 1 to 8
-                           after the KS_FILL command
+                           after the KS_FILL command. H(ek) and z, which only dhk_keyslot
+                           takes, are not started in the cycle of o_ks_abort and end on it
 dhk_top_key_take           Holds K-bar (J) and K' (G) shares for the selection, from the
                            o_done cycle of each permutation until PAMS_OP_CLEAR
 dhk_top_key_select         i_key of dhk_keyslot: the selection of dhk_pams in a

@@ -702,6 +702,7 @@ module dhk_top
       .i_rst_n        (i_rst_n),
       .i_ks_cmd_valid (ks_cmd_valid),
       .i_ks_op        (ks_cmd.op),
+      .i_ks_abort     (ks_abort),
       .i_rho_valid    (mk_rho_valid),
       .i_rho          (mk_rho),
       .i_hek          (hek),

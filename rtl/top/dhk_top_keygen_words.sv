@@ -8,6 +8,7 @@ module dhk_top_keygen_words
 
     input logic   i_ks_cmd_valid,
     input ks_op_e i_ks_op,
+    input logic   i_ks_abort,
 
     input logic    i_rho_valid,
     input key_t    i_rho,
@@ -37,11 +38,20 @@ module dhk_top_keygen_words
   fill_e                  fill_nxt;
   logic  [WORD_IDX_W-1:0] index_r;
   logic  [WORD_IDX_W-1:0] index_nxt;
+  logic                   keyslot_only;
+
+  // H(ek) and z go to dhk_keyslot alone, which drops a fill in the cycle of its abort and
+  // ends a running one, so both streams do the same. rho also feeds dhk_xof and dhk_dma,
+  // which run on after an abort, so its stream is kept.
+  assign keyslot_only = i_ks_op inside {KS_FILL_HEK, KS_FILL_Z};
 
   always_comb begin
     fill_nxt  = fill_r;
     index_nxt = index_r;
-    if (i_ks_cmd_valid) begin
+    if (i_ks_abort && (fill_r inside {FILL_HEK, FILL_Z} || (i_ks_cmd_valid && keyslot_only))) begin
+      fill_nxt  = FILL_NONE;
+      index_nxt = '0;
+    end else if (i_ks_cmd_valid) begin
       index_nxt = '0;
       unique case (i_ks_op)
         KS_FILL_RHO: fill_nxt = FILL_RHO;
@@ -90,6 +100,10 @@ module dhk_top_keygen_words
 `ifndef SYNTHESIS
   a_no_command_while_filling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ks_cmd_valid |-> fill_r == FILL_NONE);
+
+  a_keyslot_stream_ends_on_abort :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_ks_abort |=> !(fill_r inside {FILL_HEK, FILL_Z}));
 `endif
 
 endmodule
