@@ -482,6 +482,6 @@ job gave the rows below.
 Two gaps remain. A request reaches ``dhk_seq`` two cycles after its CTRL write
 is accepted, and a K burst starts two cycles after DMA_STORE_K, so an abort
 accepted in the three cycles before the burst still lets K be written after
-the abort took effect, under an ABORTED record. An error stop while the entropy source stalls still waits
-for the source, because ``o_rng_abort`` follows control requests only. Both
-are listed in the known issues.
+the abort took effect, under an ABORTED record. An error stop while the
+entropy source stalls still waits for the source, because ``o_rng_abort``
+follows control requests only. Both are listed in the known issues.

@@ -125,11 +125,12 @@ Design weaknesses
   2,548 and 3,394 cycles at the three sizes). The specification promises no
   bound for a stop with a job running.
 * An abort takes effect when its CTRL write is accepted, but its request
-  reaches ``dhk_seq`` two cycles later. A DMA_STORE_K that the request meets
-  in its issue cycle is withheld, but an abort accepted one to three cycles
-  later than that, still ahead of the K burst, lets the whole K be written
-  under an ABORTED record. Closing the gap needs a path from
-  ``dhk_host`` to ``dhk_dma`` that does not pass through ``dhk_seq``.
+  reaches ``dhk_seq`` two cycles later. An abort accepted two cycles ahead of
+  the issue cycle of DMA_STORE_K withholds the command. One accepted one to
+  three cycles later finds the command taken, so the K burst, which starts
+  after the abort took effect, is not stopped and K can be in memory under an
+  ABORTED record. No case aims at these cycles. Closing the gap needs a path
+  from ``dhk_host`` to ``dhk_dma`` that does not pass through ``dhk_seq``.
 * ``o_rng_abort`` follows control requests only. A job that stops on an
   error while the entropy source stalls in its reseed (a read error on the
   load beside it, for example) still drains only once the source delivers
