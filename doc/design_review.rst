@@ -516,3 +516,75 @@ and E2.
        Every other error still keeps the first status.
      - ``top_import_errors:ek_modulus_then_dma_read``, which fails on the
        earlier RTL.
+
+Review of the abort edges
+-------------------------
+
+Top-level cases that aim an abort at single cycles of a clean run of the same
+job gave the rows below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - A1
+     - Abort whose request reaches ``dhk_seq`` in the issue cycle of
+       KS_KEY_OUT (DECAPS-512, job cycle 9630) or KS_FILL_Z (KEYGEN-512,
+       cycle 6897). ``dhk_keyslot`` drops every command but a read in the
+       cycle of its abort, while ``dhk_seq`` set its pending flag for the
+       command and its WAIT_KEYSLOT step waited on a done that never came.
+       The job hung in RUN until ``i_rst_n``. ENCAPS has the same step.
+     - high
+     - The pending flag is not set for a command that ``dhk_keyslot``
+       dropped, so the step ends and the job stops at the next barrier.
+       ``dhk_top_keygen_words`` follows the same rule for the H(ek) and z
+       words, which only the keyslot takes, so that the KS_DISCARD of the
+       clear program does not meet a running z stream.
+       ``a_keyslot_wait_on_taken_command`` in ``dhk_seq`` and
+       ``a_keyslot_stream_ends_on_abort`` in ``dhk_top_keygen_words`` check
+       both.
+     - ``top_stop_edges:decaps512-abort-key_out_issue`` and
+       ``top_stop_edges:keygen512-abort-fill_z_issue``, which fail on the
+       earlier RTL.
+   * - A2
+     - Abort accepted at DECAPS-512 job cycle 9633, whose request reaches
+       ``dhk_seq`` at 9635 in the issue cycle of DMA_STORE_K. The command sits
+       in the last step, which is never stopped, and the whole K burst (9637
+       on) was written under an ABORTED record. The interface specification
+       allows K in memory after an abort only for a burst that had started.
+     - medium
+     - A DMA_STORE_K that meets a request in its issue cycle is withheld from
+       ``dhk_dma`` and sets no pending flag, so the job ends with no K burst.
+       An earlier request stops the job at the barrier in front of the step.
+       ENCAPS shares the step. The key-bus offer is covered by A1, because
+       KS_KEY_OUT is dropped in the abort cycle. ``a_no_key_store_in_request``
+       and ``a_dma_wait_on_taken_command`` check it.
+     - ``top_stop_edges:decaps512-abort-store_k``, which fails on the earlier
+       RTL.
+   * - A3
+     - Abort of a KEYGEN while the entropy source stalls in its reseed. A
+       WAIT_RNG step ended only on the done of the reseed and ``dhk_rng`` did
+       not see the abort, so the job completed as ABORTED only once the source
+       delivered again. The drain of DECAPS, ENCAPS and IMPORT waits on the
+       reseed the same way.
+     - medium
+     - ``dhk_seq`` drives ``o_rng_abort`` while a request is present in RUN or
+       DRAIN. ``dhk_rng`` then holds ``o_es_ready`` low and ends a reseed or
+       secret draw with its done, the partial reseed value and the seed shares
+       cleared. The step after every WAIT_RNG step is a barrier, so the job
+       stops before any draw. ``a_abort_ends_draw`` in ``dhk_rng`` checks the
+       cycle after.
+     - ``top_stop_edges:keygen512-abort-entropy_stall``, which fails on the
+       earlier RTL.
+
+Two gaps remain. A request reaches ``dhk_seq`` two cycles after its CTRL write
+is accepted, and a K burst starts two cycles after DMA_STORE_K, so an abort
+accepted in the three cycles before the burst still lets K be written after
+the abort took effect, under an ABORTED record. An error stop while the
+entropy source stalls still waits for the source, because ``o_rng_abort``
+follows control requests only. Both are listed in the known issues.

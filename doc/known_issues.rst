@@ -98,6 +98,17 @@ Design weaknesses
   draw window crosses. The longest wait is the J stretch of DECAPS (1,464,
   2,548 and 3,394 cycles at the three sizes). The specification promises no
   bound for a stop with a job running.
+* An abort takes effect when its CTRL write is accepted, but its request
+  reaches ``dhk_seq`` two cycles later. An abort accepted two cycles ahead of
+  the issue cycle of DMA_STORE_K withholds the command. One accepted one to
+  three cycles later finds the command taken, so the K burst, which starts
+  after the abort took effect, is not stopped and K can be in memory under an
+  ABORTED record. No case aims at these cycles. Closing the gap needs a path
+  from ``dhk_host`` to ``dhk_dma`` that does not pass through ``dhk_seq``.
+* ``o_rng_abort`` follows control requests only. A job that stops on an
+  error while the entropy source stalls in its reseed (a read error on the
+  load beside it, for example) still drains only once the source delivers
+  again or reports an error.
 * The message conversion takes 18 residues a bit although it uses six, and the
   key selection of ``dhk_pams`` draws 936 bits against 768 in the original
   budget. The ``dhk_pams`` row windows also start 5 cycles before and end 2
