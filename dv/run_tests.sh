@@ -47,7 +47,8 @@ run_one() {
   rm -f "$DHK_COVERAGE_FILE"
   # The limit leaves room for the random job mixes, which share the cores with the mutant
   # builds in make ci
-  (cd "$root" && timeout 3600 "${cmd[@]}") > "$log" 2>&1
+  local TIMEFORMAT='%U %S'
+  { time (cd "$root" && timeout 3600 "${cmd[@]}" > "$log" 2>&1); } 2> "$log.cpu"
   echo $? > "$log.status"
 }
 export -f run_one
@@ -56,7 +57,7 @@ export build root seeds
 # A log of an earlier run must not stand in for a run that did not happen
 if [ $mode != report-only ]; then
   for test in "$@"; do
-    rm -f "$build/logs/${test//\//_}.log" "$build/logs/${test//\//_}.log.status"
+    rm -f "$build/logs/${test//\//_}.log" "$build/logs/${test//\//_}.log.status" "$build/logs/${test//\//_}.log.cpu"
   done
   printf '%s\n' "$@" | xargs -P "${TEST_JOBS:-$(nproc)}" -I{} bash -c 'run_one "$@"' _ {}
 fi
@@ -118,6 +119,22 @@ for test in "$@"; do
     unexpected=$((unexpected + 1))
   fi
 done
+
+# CPU TIME
+# User and system seconds of the runs, so that the cost of the stage can be read on a shared
+# machine
+cpu_sum() {
+  local test
+  for test in "$@"; do
+    cat "$build/logs/${test//\//_}.log.cpu" 2> /dev/null
+  done | awk '{ sum += $1 + $2 } END { printf "%.0f", sum }'
+}
+top_runs=()
+unit_runs=()
+for test in "$@"; do
+  if [[ $test == top/* ]]; then top_runs+=("$test"); else unit_runs+=("$test"); fi
+done
+echo "CPU seconds: top-level runs $(cpu_sum "${top_runs[@]}"), unit and model runs $(cpu_sum "${unit_runs[@]}")"
 
 # COVERAGE
 # The model tests contain no RTL and write no counts.
