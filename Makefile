@@ -74,15 +74,16 @@ TOP_COVER_POINTS := $(UNIT_COVER_POINTS) dv/coverage/dhk_cover_top.sv
 # The fresh-draw rule of the gadgets rides along with the top-level binds
 TOP_COVER_POINTS += $(wildcard dv/sva/*.sv)
 
-# The top-level simulator and tests take longest, so they start first, the longest tests ahead.
-# top_faults, top_stops and top_meet each take longer than the rest of CI, so their case matrices
-# run in parts.
-LONG_TESTS := top_random top_random_b top_reset
+# The top-level simulator and tests take longest, so they start first, the longest tests ahead in
+# order of their CPU time. The case matrices of top_faults, top_stops and top_meet run in parts,
+# so that no part outlasts the long tests.
+LONG_TESTS := top_share_pairs top_random top_random_b top_reset
 SHARDED_TESTS := top_faults top_stops top_meet
-TOP_RUNS := $(foreach part,0 1 2 3,top/top_faults+shard=$(part)/4) \
+TOP_RUNS := $(addprefix top/,$(filter $(TOP_TESTS),$(LONG_TESTS))) \
+	$(foreach part,0 1 2 3,top/top_faults+shard=$(part)/4) \
 	$(foreach part,0 1 2 3 4 5 6 7,top/top_stops+shard=$(part)/8) \
 	$(foreach part,0 1 2,top/top_meet+shard=$(part)/3) \
-	$(addprefix top/,$(filter $(LONG_TESTS),$(TOP_TESTS)) $(filter-out $(SHARDED_TESTS) $(LONG_TESTS),$(TOP_TESTS)))
+	$(addprefix top/,$(filter-out $(SHARDED_TESTS) $(LONG_TESTS),$(TOP_TESTS)))
 UNIT_RUNS := $(UNIT_TESTS) $(addprefix model/,$(MODEL_TESTS))
 TEST_SIMS := $(BUILD)/top/sim $(UNIT_TESTS:%=$(BUILD)/unit/%/sim) $(MODEL_TESTS:%=$(BUILD)/model/%)
 COV_TESTS := $(TOP_RUNS) $(UNIT_TESTS)
@@ -139,7 +140,28 @@ $(BUILD)/unit/%/verilated.ok: dv/unit/%/files.f $(COV_WAIVERS) $(UNIT_COVER_POIN
 		|| { tail -40 $(dir $@)build.log; exit 1; }
 	@touch $@
 
-$(BUILD)/unit/%/sim: $(BUILD)/unit/%/verilated.ok
+# SHARED UNIT OBJECTS
+# Every unit simulator links the same Verilator runtime and reference model. They are compiled
+# once, by the makefile of an empty model verilated with the same flags, and copied into each unit
+# folder after its model is verilated, so that its own make finds them up to date. A mutant copy
+# clears UNIT_SHARED_OK and takes these objects from the unit folders instead.
+UNIT_SHARED := $(BUILD)/unit/shared
+UNIT_SHARED_OK ?= $(UNIT_SHARED)/compiled.ok
+UNIT_SHARED_OBJS := verilated verilated_cov verilated_covergroup verilated_threads $(basename $(notdir $(MODEL_SRC)))
+UNIT_SHARED_FILES := $(foreach object,$(UNIT_SHARED_OBJS),$(UNIT_SHARED)/$(object).o $(UNIT_SHARED)/$(object).d)
+
+$(UNIT_SHARED)/compiled.ok: $(MODEL_SRC) $(wildcard dv/model/*.h) | $(UNIT_AFTER)
+	@mkdir -p $(dir $@)
+	echo 'module dhk_shared; endmodule' > $(UNIT_SHARED)/dhk_shared.sv
+	verilator $(filter-out --build,$(VFLAGS)) --coverage-line --coverage-user $(UNIT_SHARED)/dhk_shared.sv \
+		$(abspath $(MODEL_SRC)) -CFLAGS "$(CXX_COMMON)" -Mdir $(UNIT_SHARED) > $(UNIT_SHARED)/build.log 2>&1 \
+		|| { tail -40 $(UNIT_SHARED)/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(UNIT_SHARED) -f Vdhk_shared.mk $(addsuffix .o,$(UNIT_SHARED_OBJS)) \
+		>> $(UNIT_SHARED)/build.log 2>&1 || { tail -40 $(UNIT_SHARED)/build.log; exit 1; }
+	@touch $@
+
+$(BUILD)/unit/%/sim: $(BUILD)/unit/%/verilated.ok $(UNIT_SHARED_OK)
+	$(if $(UNIT_SHARED_OK),cp $(UNIT_SHARED_FILES) $(dir $@))
 	cd $(dir $@) && $(MAKE) --no-print-directory -f $$(ls V*_classes.mk | sed 's/_classes//') >> build.log 2>&1 \
 		|| { tail -40 build.log; exit 1; }
 
