@@ -108,14 +108,22 @@ run_one() {
     waited=$((waited + 10))
   done
   # make ci hands UNIT_AFTER down through MAKEFLAGS, and in the copy it would build the whole
-  # top-level simulator before a unit model, so the row clears it.
-  if cpu verilate make -s -C "$dir" BUILD=build UNIT_AFTER= "$verilated" > "$dir/build.log" 2>&1 &&
+  # top-level simulator before a unit model, so the row clears it. The row also clears
+  # UNIT_SHARED_OK, because it takes the shared unit objects from the unit folder.
+  if cpu verilate make -s -C "$dir" BUILD=build UNIT_AFTER= UNIT_SHARED_OK= "$verilated" > "$dir/build.log" 2>&1 &&
     [ "$donor" -nt "$shared/${parts[0]}/${verilated##*/}" ]; then
     for part in "${parts[@]}"; do
       cpu take take_objects "$shared/$part" "$dir/build/$part" "$dir" >> "$dir/build.log"
     done
   fi
-  if ! cpu compile make -s -j $jobs -C "$dir" BUILD=build UNIT_AFTER= "$target" >> "$dir/build.log" 2>&1; then
+  # A mutation that changes a model header leaves the precompiled header behind, and the whole
+  # model compiles again. That compile runs at -O0, which takes much less CPU time than the -Os
+  # of the main build, while the row's first run stops at its first failure. A model that took
+  # the precompiled header keeps -Os, because gcc uses that header only at the level it was
+  # built with.
+  local -a flags=()
+  compgen -G "$dir/build/${parts[0]}/*__pch.h.fast.gch" > /dev/null || flags=(OPT_FAST=-O0)
+  if ! cpu compile make -s -j $jobs -C "$dir" BUILD=build UNIT_AFTER= UNIT_SHARED_OK= "${flags[@]}" "$target" >> "$dir/build.log" 2>&1; then
     echo "$id no-build"
     return
   fi
