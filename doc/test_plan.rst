@@ -1092,15 +1092,23 @@ through the longest top-level test to the coverage report, starts first:
   signals would make Verilator evaluate most of the design again on every
   input change, which made the top-level tests several times slower.
 * The top-level tests start as soon as their simulator is built, without
-  waiting for the unit simulators, with ``top_faults``, ``top_stops``,
-  ``top_meet``, ``top_random``, ``top_random_b`` and ``top_reset`` first.
+  waiting for the unit simulators. ``top_share_pairs``, ``top_random``,
+  ``top_random_b`` and ``top_reset`` start first, in order of their CPU time
+  (see `CPU time of the stages`_), and the parts of the case matrices follow.
   ``top_faults`` and ``top_stops`` each run over a hundred cases, each a whole
   job, so their case matrices run as four and eight processes
   (``+shard=K/N`` runs every Nth case from case K), ``top_meet`` runs as
-  three, and ``dv/run_tests.sh`` judges the logs case by case.
+  three, and ``dv/run_tests.sh`` judges the logs case by case. No part takes
+  as long as one of the four long tests.
 * Each file that Verilator writes for a unit model is compiled on its own.
   Grouped, the files of a large unit such as ``mkeccak`` compiled as two units
   that took many minutes each.
+* Every unit simulator links the same Verilator runtime and reference model
+  objects. They are compiled once, in ``unit/shared`` of the build folder by
+  the makefile of an empty model verilated with the same options, and copied
+  into each unit folder before its own make runs. Their compile commands are
+  the same as in a unit makefile. Compiled in every unit, these eight
+  objects took about a quarter of the CPU time of the unit builds.
 * The test bugs start before the mutant rows, and the proofs in order of their
   time-outs, longest first.
 * The proofs run on half the cores, the mutants on three quarters and the
@@ -1129,9 +1137,14 @@ The copy is verilated first. It then takes every object of the main build
 whose inputs, as the compiler's dependency file lists them, are the same in
 the copy, and only the compile units that the mutation changed are compiled
 again. A mutation that changes a model header changes the precompiled header,
-and then every compile unit of that model is compiled again. All seven test
-bugs change it, so each compiles the whole top-level model and takes only the
-Verilator runtime and the testbench objects.
+and then every compile unit of that model is compiled again. Six of the seven
+top-level test bugs change it (T01 does not), so each compiles the whole
+top-level model and takes only the Verilator runtime and the testbench
+objects. When the precompiled header is not taken, the copy compiles its model
+at ``-O0`` (``OPT_FAST``) instead of Verilator's ``-Os``. A killed row stops at
+its first failure, so the slower model costs little run time. A copy that
+takes the precompiled header keeps ``-Os``, because gcc uses that header only
+at the level it was built with.
 
 Each row then runs its test:
 
@@ -1155,38 +1168,95 @@ The stage collects them in ``mutants/cpu.txt`` in the build folder and prints
 the sum of each step, so that the cost of the stage can be read on a machine
 that other jobs share.
 
-The CPU seconds of one full run of the stage, measured by
+The CPU seconds of full runs of the stage, measured by
 ``dv/mutants/run_mutants.sh`` as ``make mutants`` calls it, with
 ``MUTANT_JOBS=3`` on a shared machine, were:
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 18 18 18 18
+   :widths: 36 16 16 16 16
 
    * - rows
      - verilate and take
      - compile
      - run
      - ``eqy`` proof
-   * - seven test bugs
+   * - seven top-level test bugs, every model at ``-Os``
      - 256
      - 2,472
      - 37
      - none
-   * - 30 mutant rows
-     - 59
-     - 302
-     - 11
-     - 76
+   * - seven top-level test bugs, changed models at ``-O0``
+     - 354
+     - 917
+     - 117
+     - none
+   * - 30 mutant rows and T08
+     - 77
+     - 295
+     - 29
+     - 101
 
-Nearly all of the stage is the top-level model that every test bug compiles
-in full. The runs take little, because a killed row stops at its first
-failure. A mutant row builds in under 30 s, except M15, whose change to the
-header of ``dhk_mkeccak`` recompiles that model (106 s).
+The later run shared the machine with more work, and its verilate step took
+about half as much CPU time again for the same input. The six test bugs that
+compile the whole top-level model took 133 to 168 s each at ``-O0``, against
+343 to 363 s at ``-Os`` in the last full run of ``make ci``. Their runs took 1
+to 29 s each, because the model at ``-O0`` runs several times slower. A mutant
+row builds in under 30 s, except M15, whose change to the header of
+``dhk_mkeccak`` recompiles that model (43 s at ``-O0``, 106 s at ``-Os``). The
+stage reported 27 rows killed, M17 and M18 waived, M24 proved equivalent and
+every test bug caught in both runs.
 
-The Makefile names only the five long top-level tests, to start them first.
+The Makefile names only the four long top-level tests, to start them first.
 A new unit test (a folder in ``dv/unit`` with ``files.f``), top-level test
 (``dv/top/tests/*.cpp``), bind module (``dv/coverage/dhk_cover_*.sv``), proof
 (``dv/formal/*.sby`` or ``*.smt2``), mutant or test-bug row is picked up as it
 stands. A test needs its seed in ``dv/tests/cases/seeds.txt``, and a ``.sby``
 file without a time-out is stopped after 1,800 s.
+
+CPU time of the stages
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/run_tests.sh`` writes the user and system seconds of every run beside its
+log (``logs/<test>.log.cpu``) and prints their sums, for the top-level runs and
+for the unit and model runs, ahead of the coverage report. With the sums that
+the mutant stage prints, this gives the cost of each stage on a machine that
+other jobs share, where wall time says little. The work of ``make ci`` is
+bound by the CPU time of all stages together, because the longest chain (the
+top-level simulator, then its longest test) takes only a few minutes of it.
+
+We measured the figures below with at most three jobs at a time, on a machine
+that two layouts and other builds shared, which inflates CPU time somewhat.
+The builds were timed around ``make -j3`` of their targets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 40 20
+
+   * - step
+     - measured by
+     - CPU seconds
+   * - top-level simulator (verilate 30)
+     - ``make $(BUILD)/top/sim``
+     - 725
+   * - 27 unit simulators, runtime and model compiled in each
+     - ``make`` of every ``$(BUILD)/unit/<test>/sim`` and the model test
+     - 1,748
+   * - 27 unit simulators and ``unit/shared``
+     - ``make`` of every ``$(BUILD)/unit/<test>/sim``
+     - 1,247
+   * - 34 top-level runs
+     - ``dv/run_tests.sh`` (``TEST_JOBS=3``)
+     - 1,262
+   * - 28 unit and model runs
+     - ``dv/run_tests.sh`` (``TEST_JOBS=3``)
+     - 82
+   * - coverage report
+     - ``dv/run_tests.sh --report-only --coverage 90``
+     - 7
+
+The four long top-level runs took 130 s (``top_share_pairs``), 127 s
+(``top_random``), 124 s (``top_random_b``) and 65 s (``top_reset``), and every
+other run or part at most 63 s. In a full run of ``make ci``, the proofs took
+575 s together by the process times in their ``sby`` logs, the longest being
+``top_miter`` at 246 s.
