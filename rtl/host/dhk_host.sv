@@ -406,6 +406,7 @@ module dhk_host
   logic fatal_event;
   logic record_written;
   logic arrival;
+  logic record_leaving;
   logic [QUEUE_DEPTH-1:0] being_written;
 
   assign ctrl_write_soft = write_data[CTRL_SOFT_RESET_BIT];
@@ -418,7 +419,10 @@ module dhk_host
   assign fatal_event = (i_desc_valid && i_desc_error) || (i_comp_done && i_comp_error);
   assign arrival = i_desc_valid && !i_desc_error;
   assign record_written = i_comp_done && !i_comp_error;
-  assign being_written = comp_busy_r ? QUEUE_DEPTH'(1) << retire_index : '0;
+  // The request taken in this cycle has already left with its status, so it counts as
+  // being written for an abort or FATAL in the same cycle.
+  assign record_leaving = comp_busy_r || comp_take;
+  assign being_written = record_leaving ? QUEUE_DEPTH'(1) << retire_index : '0;
 
   // SLOT OF AN UNCOMMITTED JOB
   // An IMPORT, KEYGEN or ZEROIZE past its checks owns its slot until its OK record has
@@ -442,7 +446,7 @@ module dhk_host
     if (i_comp_done && i_comp_error) begin
       stop_zeroize = retire_slot_mask;
     end else if (ctrl_write || fatal_event) begin
-      stop_zeroize = comp_busy_r ? '0 : retire_slot_mask;
+      stop_zeroize = record_leaving ? '0 : retire_slot_mask;
     end
   end
 
@@ -880,6 +884,12 @@ module dhk_host
       ctrl_active_r && !ctrl_finish |=> ctrl_active_r && $stable(
       ctrl_soft_r
   ));
+
+  // A record that leaves with a status other than ABORTED commits its slot
+  a_record_slot_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      comp_take && retire_status != ST_ABORTED |-> (stop_zeroize & (ZEROIZE_W'(1) << retire_slot)) == '0
+      && !(ctrl_write && queue_aborted_nxt[retire_index]));
 
   a_abort_owed_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_owed_r |->

@@ -199,6 +199,10 @@ class Bench {
   std::vector<uint32_t> fetch_addrs;
   int ring_ready_percent = 70;
   bool comp_stall = false;  // hold record requests
+  bool desc_hold = false;   // hold descriptors that have arrived
+  uint64_t ctrl_cycle = 0;  // last CTRL write accepted
+  uint64_t take_cycle = 0;  // last record request taken
+  uint64_t desc_error_cycle = 0;
   int ring_latency_max = 40;
   bool desc_shown = false;
   bool comp_shown = false;
@@ -248,7 +252,7 @@ class Bench {
 
     // ring
     top->i_desc_req_ready = chance(ring_ready_percent);
-    desc_shown = !fetches.empty() && fetches.front().due <= cycle;
+    desc_shown = !desc_hold && !fetches.empty() && fetches.front().due <= cycle;
     top->i_desc_valid = desc_shown;
     top->i_desc_error = desc_shown && fetches.front().error;
     if (desc_shown) {
@@ -290,9 +294,15 @@ class Bench {
       fetch_addrs.push_back(top->o_desc_req_addr);
       ++fetch_index;
     }
+    if (desc_shown && fetches.front().error) desc_error_cycle = cycle;
     if (desc_shown) fetches.pop_front();
+    if (top->i_axil_awvalid && top->o_axil_awready && top->i_axil_wvalid && top->o_axil_wready &&
+        top->i_axil_awaddr == REG_CTRL) {
+      ctrl_cycle = cycle;
+    }
 
     if (top->o_comp_req_valid && top->i_comp_req_ready) {
+      take_cycle = cycle;
       comp_busy = true;
       comp_due = cycle + uint64_t(rand(1, ring_latency_max));
       comp_addr = top->o_comp_req_addr;
@@ -361,6 +371,7 @@ class Bench {
 
   void reset_stand_ins() {
     fetches.clear();
+    desc_hold = false;
     comp_busy = false;
     job_running = false;
     job_hold = false;
@@ -943,6 +954,93 @@ void test_abort_uncommitted(Bench& b) {
   b.write(REG_IRQ_STATUS, 7);
 }
 
+// An abort or a descriptor read error lands at each cycle from three before to three after
+// the IMPORT record request is taken. The record and the slot must agree in every alignment:
+// a stop ahead of the take gives no OK record and zeroizes the target, one in or after the
+// take cycle leaves the OK record and keeps the slot.
+void test_stop_at_take(Bench& b) {
+  long& tb_checks = b.tb_checks;
+  constexpr int IMPORT_SLOT = 1;
+  constexpr int TAKE_TICK = 3;
+
+  for (int fatal = 0; fatal < 2; ++fatal) {
+    for (int offset = -TAKE_TICK; offset <= TAKE_TICK; ++offset) {
+      const char* stop = fatal ? "descriptor read error" : "abort";
+      b.reset();
+      b.wait_sweep();
+      b.configure(3, 3);
+      b.status_by_tag.clear();
+      b.ctrls.clear();
+      b.ring_ready_percent = 100;
+      b.comp_stall = true;
+      b.post(make_desc(OP_IMPORT, 1, IMPORT_SLOT, 0, uint16_t(0x5A0 + offset)));
+      b.doorbell();
+      bool ok = b.run_until([&] { return b.top->o_comp_req_valid; }, 3000);
+      TB_CHECK(ok, "%s at %+d: IMPORT record not requested", stop, offset);
+
+      // A failing fetch waits in the stand-in until its cycle
+      if (fatal) {
+        b.desc_errors = {b.fetch_index};
+        b.desc_hold = true;
+        b.post(make_desc(OP_ZEROIZE, 0, 0, 0, 0x5B0));
+        b.doorbell();
+        ok = b.run_until([&] { return !b.fetches.empty() && b.fetches.front().due <= b.cycle; }, 3000);
+        TB_CHECK(ok, "%s at %+d: failing fetch not issued", stop, offset);
+      }
+
+      // Sweep ticks
+      uint64_t first = b.cycle;
+      for (int tick = 0; tick <= 2 * TAKE_TICK; ++tick) {
+        if (tick == TAKE_TICK) b.comp_stall = false;
+        if (tick == TAKE_TICK + offset) {
+          if (fatal) {
+            b.desc_hold = false;
+          } else {
+            b.axil.write(REG_CTRL, CTRL_ABORT);
+          }
+        }
+        b.tick();
+      }
+      b.comp_stall = false;
+      b.desc_hold = false;
+      if (!fatal) {
+        tb::AxilResult result = b.access_wait();
+        TB_CHECK(result.resp == OKAY, "abort at %+d: CTRL write resp %d", offset, result.resp);
+      }
+      for (int i = 0; i < 3000; ++i) b.tick();
+      b.desc_errors.clear();
+
+      // Aim of the sweep
+      uint64_t stop_cycle = fatal ? b.desc_error_cycle : b.ctrl_cycle;
+      bool taken = b.take_cycle >= first;
+      TB_CHECK(stop_cycle >= first && stop_cycle == first + uint64_t(TAKE_TICK + offset),
+               "%s at %+d: stop landed at cycle %ld of the sweep", stop, offset, long(stop_cycle - first));
+      if (!fatal || offset >= 0) {
+        TB_CHECK(taken && b.take_cycle == first + TAKE_TICK, "%s at %+d: record taken at cycle %ld of the sweep",
+                 stop, offset, long(b.take_cycle - first));
+      }
+
+      // Record against slot
+      bool record_ok = b.records.size() == 1 && b.records[0].status == ST_OK;
+      bool record_aborted = b.records.size() == 1 && b.records[0].status == ST_ABORTED;
+      int mask = b.ctrls.size() == 1 ? b.ctrls[0].zeroize : -1;
+      TB_CHECK(b.ctrls.size() == 1, "%s at %+d: %zu stop requests at the sequencer", stop, offset, b.ctrls.size());
+      if (offset < 0) {
+        TB_CHECK(fatal ? b.records.empty() : record_aborted, "%s at %+d: %zu records, status %d", stop, offset,
+                 b.records.size(), b.records.empty() ? -1 : b.records[0].status);
+        TB_CHECK(mask == 1 << IMPORT_SLOT, "%s at %+d: zeroize mask 0x%x, expected 0x%x", stop, offset, mask,
+                 1 << IMPORT_SLOT);
+      } else {
+        TB_CHECK(record_ok, "%s at %+d: %zu records, status %d, expected OK", stop, offset, b.records.size(),
+                 b.records.empty() ? -1 : b.records[0].status);
+        TB_CHECK(mask == 0, "%s at %+d: zeroize mask 0x%x with the OK record", stop, offset, mask);
+      }
+    }
+  }
+  b.ring_ready_percent = 70;
+  b.reset();
+}
+
 // Soft reset with jobs queued writes no records and rewinds the rings
 void test_soft_reset(Bench& b) {
   long& tb_checks = b.tb_checks;
@@ -1244,6 +1342,7 @@ int main(int argc, char** argv) {
   test_abort(b);
   test_abort_unwritten(b);
   test_abort_uncommitted(b);
+  test_stop_at_take(b);
   test_soft_reset(b);
   test_fatal_read(b);
   test_fatal_write(b);
