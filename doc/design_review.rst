@@ -399,3 +399,51 @@ A read-through of ``dhk_xof`` against the programs that drive it gave row F1.
        only on these commands.
      - ``top_entropy_errors:xof_limit_held-encaps768``, which fails on the
        earlier RTL, and the HASH check of the ``xof_limit`` unit test.
+
+Review of dhk_host and dhk_dma
+------------------------------
+
+A read-through of the RTL of ``dhk_host`` and ``dhk_dma`` gave rows H1 and D1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - row
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - H1
+     - IMPORT on slot 1 with an abort accepted in the cycle that ``dhk_dma``
+       takes its record request. The host looked only at ``comp_busy_r``,
+       which rises a cycle later, so it marked the entry aborted and named
+       the slot in the zeroize mask while ``dhk_dma`` had captured the record
+       with status OK. Software read OK and found the slot empty. A
+       descriptor read error in that cycle did the same.
+     - high
+     - The take cycle counts as a record being written, both for the entries
+       an abort covers and for the slot added to the stop's zeroize mask.
+       ``a_record_slot_agree`` in ``dhk_host`` checks that a record leaving
+       with a status other than ABORTED never has its slot named by the stop.
+     - Unit test ``host`` (``test_stop_at_take``), which sweeps an abort and
+       a descriptor read error over the seven cycles around the take and
+       fails on the earlier RTL at the take cycle for both, and
+       ``top_stop_edges:import512-abort-record_take``, which aims an abort
+       from the AXI4-Lite port at the five cycles around the take.
+   * - D1
+     - IMPORT, then ZEROIZE or a soft reset. z stayed unmasked outside
+       ``dhk_keyslot``: in buffer words 2 and 3, in the held output of the
+       buffer RAM, in ``field_r`` and ``word_r`` of the stream engine and in
+       the FIFO of the keyslot word split, until a later job overwrote them.
+       Neither ZEROIZE nor the clear program reaches these registers.
+     - medium
+     - After a LOAD of PART_DK_S or PART_DK_HZ, every STREAM writes zero over
+       each buffer word as it arrives and ends with a read of a zeroed word.
+       The stream engine clears its data registers after the last item and
+       on ABORT, and the word split clears each entry as it leaves. Program
+       lengths and cycle counts are unchanged.
+     - ``top_scrub``, which searches every register and RAM word outside
+       ``dhk_keyslot`` for z after an IMPORT at each set, after IMPORT and
+       ZEROIZE, and after IMPORT and a soft reset. It fails on the earlier
+       RTL in every case.

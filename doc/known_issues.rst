@@ -111,6 +111,12 @@ Design weaknesses
   reset sweep clears it, so one share word of the last sharing read stays in
   each bank after a job. Each bank holds one share domain, so the register
   never meets another share of the same value.
+* The ``dhk_dma`` buffer is scrubbed only by the streams that read s-hat and
+  z. An IMPORT stopped by an error, an abort, a soft reset or ``i_rst_n``
+  during the LOAD of PART_DK_S or PART_DK_HZ, or before their STREAM has read
+  every word, leaves the words not yet streamed in the buffer unmasked until
+  the next LOAD overwrites them. ``top_scrub`` covers only IMPORTs that end
+  OK, followed by a ZEROIZE or a soft reset.
 * A command that reaches a busy unit is dropped. The microcode generator
   places every command after its unit's latency and assertions check it in
   simulation, but no hardware flag reports a slip. A missed PRF lane or

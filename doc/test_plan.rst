@@ -187,7 +187,21 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        s beat with a share from the cycle after it rose, the RNG_UNDERFLOW
        record, the target slot empty and zero and the other slots unchanged.
        The DECAPS case also expects no K, and a DECAPS that matches the model
-       after a new IMPORT of the key.
+       after a new IMPORT of the key. ``import512-abort-record_take`` takes the
+       cycle in which ``dhk_dma`` takes the record request of a clean
+       ML-KEM-512 IMPORT and aborts the same IMPORT with the CTRL write
+       accepted from two cycles before to two cycles after it. An OK record
+       must leave the slot valid, an ABORTED record must leave it empty, and
+       one run must land in the take cycle itself.
+   * - ``top_scrub``
+     - Unmasked z left outside ``dhk_keyslot``. After an IMPORT at each set,
+       after an ML-KEM-768 IMPORT and a ZEROIZE of its slot, and after an
+       ML-KEM-1024 IMPORT and a soft reset that zeroizes it, the test reads
+       buffer words 2 and 3, the held output of the buffer RAM, the data
+       registers of the stream engine and the FIFO of the keyslot word split,
+       and then searches every register (a name ending in ``_r``) and RAM word
+       outside ``dhk_keyslot`` for each 32-bit piece of z at every byte offset.
+       None may be found.
    * - ``top_meet``
      - Requests that meet on one keyslot, buffer, ring entry, register or the
        key bus, each against the outcome the interface specification gives

@@ -125,7 +125,25 @@ ABORT        o_done comes once every issued burst has completed and the engines
 ===========  ==================================================================
 
 STREAM and PACK never wait on memory, so their timing depends only on the command.
-Outputs of STREAM hold their last value between items.
+Outputs of STREAM hold their last value between items and are cleared after the last
+one. The field and reservoir registers of the stream engine are cleared at the end of
+every STREAM and on ABORT as well.
+
+Secret words in the buffer
+--------------------------
+
+PART_DK_S and PART_DK_HZ bring s-hat and z into the buffer unmasked. After a LOAD of
+either part, every STREAM writes zero over each buffer word in the cycle the word
+arrives from the RAM. An item takes at most 64 bits, so the stream never reads in an
+arrival cycle and the port is free. The RAM holds its last read word at its output, so
+a STREAM that has zeroed a word ends with one more read of that word, in the cycle
+after its last item is taken. Stream timing and o_done are unchanged. Each of these
+streams reads its words once, so s-hat and z leave the buffer as they are streamed to
+dhk_keyslot, and an IMPORT that ends OK leaves only public words behind.
+
+A job stopped during the LOAD of these parts, or before their STREAM has read every
+word, still leaves the words not yet streamed in the buffer until the next LOAD
+overwrites them.
 
 An error response on a LOAD, WRITE or STORE_K stops its splitter. No further burst is
 started, the bursts in flight complete, and the command ends with DMA_READ or DMA_WRITE.

@@ -79,6 +79,10 @@ Abort, soft reset and FATAL
   that arrives before its record burst is issued, and to the mask raised by a write
   error on that record. dhk_keyslot may already hold the new key at that point, so
   the host must name the slot itself.
+* A record request that dhk_dma takes in the cycle of the CTRL write or of the fetch
+  error has already left with its status, so it counts as being written. Its entry is
+  not marked aborted and its slot is kept. The record and the slot therefore agree in
+  every cycle alignment, which a_record_slot_agree checks.
 * A descriptor read error or a record write error sets FATAL and raises an abort,
   whose zeroize mask is empty apart from the slot named above. No further fetch, dispatch or record follows, and once the
   abort ends the queue is emptied without records.
@@ -174,5 +178,9 @@ rules of the interface specification, coded in the test. It covers:
 * the slot of an IMPORT added to the zeroize mask of an abort before its record and
   of a write error on its record, and left out of an abort after a KEYGEN record
   has been issued,
+* an abort and a descriptor read error in each cycle from three before to three after
+  the take of an IMPORT record request, where a stop before the take must give an
+  ABORTED record (or none, for FATAL) and a mask that names the slot, and a stop in or
+  after the take cycle an OK record and an empty mask,
 * i_rst_n in mid-traffic followed by an access in the first cycle after reset,
 * that no stand-in acts while its clock enable is low.

@@ -57,7 +57,8 @@ Module                     Function
 dhk_top_dma_route          Gives the dhk_dma word and coefficient valids to the consumer
                            named by o_dma_dest (poly, pams, keyslot, xof or mkeccak)
 dhk_top_word_split         Cuts 64-bit DMA words into 32-bit keyslot beats, low half
-                           first, through an eight-entry FIFO
+                           first, through an eight-entry FIFO whose entries are cleared
+                           as they leave, because they carry z in an IMPORT
 dhk_top_hash_check         Compares the four H(ek) words of a dk (the FMT_WORD stream from
                            buffer word 0 to the keyslot) with the H(ek) dhk_xof computed
 dhk_top_ks_words           Pairs keyslot rho words into dhk_xof words and keeps H(ek),

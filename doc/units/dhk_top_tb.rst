@@ -128,6 +128,10 @@ Tests
        check, with the slots left as the specification says. After an IMPORT at
        each set, ``o_rand_keyslot``, ``o_res`` and ``o_res_valid`` of ``dhk_rng``
        must be zero.
+   * - ``top_scrub``
+     - IMPORT at every set, IMPORT then ZEROIZE, and IMPORT then a soft reset,
+       each followed by a search for z in every register and RAM word outside
+       ``dhk_keyslot``.
    * - ``top_host``
      - Queue depth of eight, a full completion ring, a doorbell after a long
        idle stretch, abort and soft reset with jobs taken, ``i_rst_n`` in the

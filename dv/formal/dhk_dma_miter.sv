@@ -241,6 +241,7 @@ module dhk_dma_miter
       && g_copy[0].u_dma.job_writes_r == g_copy[1].u_dma.job_writes_r
       && g_copy[0].u_dma.done_r == g_copy[1].u_dma.done_r
       && g_copy[0].u_dma.status_r == g_copy[1].u_dma.status_r
+      && g_copy[0].u_dma.buffer_secret_r == g_copy[1].u_dma.buffer_secret_r
       && g_copy[0].u_dma.u_read_burst.addr_r == g_copy[1].u_dma.u_read_burst.addr_r
       && g_copy[0].u_dma.u_read_burst.left_r == g_copy[1].u_dma.u_read_burst.left_r
       && g_copy[0].u_dma.u_write_burst.addr_r == g_copy[1].u_dma.u_write_burst.addr_r
@@ -295,6 +296,9 @@ module dhk_dma_miter
       && g_copy[0].u_dma.u_unpack.coef_valid_r == g_copy[1].u_dma.u_unpack.coef_valid_r
       && g_copy[0].u_dma.u_unpack.word_valid_r == g_copy[1].u_dma.u_unpack.word_valid_r
       && g_copy[0].u_dma.u_unpack.done_r == g_copy[1].u_dma.u_unpack.done_r
+      && g_copy[0].u_dma.u_unpack.scrub_r == g_copy[1].u_dma.u_unpack.scrub_r
+      && g_copy[0].u_dma.u_unpack.scrub_seen_r == g_copy[1].u_dma.u_unpack.scrub_seen_r
+      && g_copy[0].u_dma.u_unpack.flush_r == g_copy[1].u_dma.u_unpack.flush_r
       && g_copy[0].u_dma.u_pack.active_r == g_copy[1].u_dma.u_pack.active_r
       && g_copy[0].u_dma.u_pack.format_r == g_copy[1].u_dma.u_pack.format_r
       && g_copy[0].u_dma.u_pack.width_r == g_copy[1].u_dma.u_pack.width_r

@@ -75,7 +75,8 @@ module dhk_dma
     input  logic                  i_axi_rlast
 );
 
-  localparam int unsigned TRACK_W = $clog2(AXI_READS_MAX + 1);
+  localparam int unsigned TRACKED_MAX = AXI_READS_MAX > WRITES_MAX ? AXI_READS_MAX : WRITES_MAX;
+  localparam int unsigned TRACK_W = $clog2(TRACKED_MAX + 1);
   localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(BEAT_BYTES));
   localparam int unsigned DESC_BEATS = DESC_BYTES / BEAT_BYTES;
 
@@ -108,6 +109,7 @@ module dhk_dma
   logic [TRACK_W-1:0] job_writes_r;
   logic done_r;
   status_e status_r;
+  logic buffer_secret_r;  // last load was s or z of a dk
 
   logic cmd_load;
   logic cmd_write;
@@ -522,6 +524,7 @@ module dhk_dma
   // CIPHERTEXT BUFFER
   // ======================================================================
   logic unpack_ram_en;
+  logic unpack_ram_we;
   logic [BUFFER_ADDR_W-1:0] unpack_ram_addr;
   logic pack_ram_en;
   logic [BUFFER_ADDR_W-1:0] pack_ram_addr;
@@ -534,7 +537,7 @@ module dhk_dma
   // Commands run one at a time, so at most one of these claims the port in a cycle
   always_comb begin
     ram_en = load_beat || feed_read || unpack_ram_en || pack_ram_en;
-    ram_we = load_beat || pack_ram_en;
+    ram_we = load_beat || pack_ram_en || unpack_ram_we;
     ram_addr = '0;
     ram_wr_data = i_axi_rdata;
     if (load_beat) begin
@@ -543,6 +546,7 @@ module dhk_dma
       ram_addr = feed_addr_r;
     end else if (unpack_ram_en) begin
       ram_addr = unpack_ram_addr;
+      ram_wr_data = '0;
     end else if (pack_ram_en) begin
       ram_addr = pack_ram_addr;
       ram_wr_data = pack_ram_data;
@@ -579,7 +583,9 @@ module dhk_dma
       .i_first_word  (i_cmd.word),
       .i_count       (i_cmd.count),
       .i_cancel      (cmd_abort),
+      .i_scrub       (buffer_secret_r),
       .o_ram_en      (unpack_ram_en),
+      .o_ram_we      (unpack_ram_we),
       .o_ram_addr    (unpack_ram_addr),
       .i_ram_data    (ram_rd_data),
       .o_coef_valid  (o_coef_valid),
@@ -648,6 +654,7 @@ module dhk_dma
       job_writes_r <= '0;
       done_r <= 1'b0;
       status_r <= ST_OK;
+      buffer_secret_r <= 1'b0;
     end else begin
       done_r <= 1'b0;
       job_reads_r <= job_reads_r + TRACK_W'(read_burst_accept) - TRACK_W'(job_read_end);
@@ -661,6 +668,11 @@ module dhk_dma
 
       if (job_write_end && b_bad) begin
         job_error_r <= 1'b1;
+      end
+
+      // The streams of s and of H(ek) and z erase what they read
+      if (cmd_load) begin
+        buffer_secret_r <= i_cmd.part inside {PART_DK_S, PART_DK_HZ};
       end
 
       if (cmd_abort) begin

@@ -12,8 +12,10 @@ module dhk_dma_unpack
     input logic        [BUFFER_ADDR_W-1:0] i_first_word,
     input logic        [      COUNT_W-1:0] i_count,
     input logic                            i_cancel,
+    input logic                            i_scrub,
 
     output logic                     o_ram_en,
+    output logic                     o_ram_we,
     output logic [BUFFER_ADDR_W-1:0] o_ram_addr,
     input  logic [   AXI_DATA_W-1:0] i_ram_data,
 
@@ -43,6 +45,9 @@ module dhk_dma_unpack
   logic [LEVEL_W-1:0] level_nxt;
   logic [RESERVOIR_W-1:0] reservoir_r;
   logic [RESERVOIR_W-1:0] reservoir_nxt;
+  logic scrub_r;  // zero each word once it has arrived
+  logic scrub_seen_r;
+  logic flush_r;  // read back a zeroed word at the end
 
   // FIELD EXTRACTION
   logic [RESERVOIR_W-1:0] combined;
@@ -50,6 +55,8 @@ module dhk_dma_unpack
   logic [LEVEL_W-1:0] after;
   logic take;
   logic read;
+  logic scrub_write;
+  logic stop;
   logic [63:0] field_mask;
 
   assign combined = reservoir_r | (arrive_r ? RESERVOIR_W'(i_ram_data) << level_r[5:0] : '0);
@@ -57,11 +64,19 @@ module dhk_dma_unpack
   assign take = active_r && left_r != 0 && effective >= LEVEL_W'(bits_r);
   assign after = effective - (take ? LEVEL_W'(bits_r) : '0);
   assign left_nxt = left_r - COUNT_W'(take);
-  assign read = active_r && left_nxt != 0 && after < LEVEL_W'(bits_r);
+  assign read = active_r && !i_cancel && left_nxt != 0 && after < LEVEL_W'(bits_r);
   assign field_mask = bits_r == 7'd64 ? '1 : (64'd1 << bits_r[5:0]) - 1'b1;
 
-  assign o_ram_en = read;
-  assign o_ram_addr = word_addr_r;
+  // SCRUB OF SECRET WORDS
+  // A word is zeroed in the buffer in its arrival cycle, which never has a read because an
+  // item takes at most half a word. The RAM keeps its last read word at its output, so a
+  // stream that scrubbed ends with one read of a zeroed word.
+  assign scrub_write = scrub_r && arrive_r;
+  assign stop = active_r && ((take && left_nxt == 0) || i_cancel);
+
+  assign o_ram_en = read || scrub_write || flush_r;
+  assign o_ram_we = scrub_write;
+  assign o_ram_addr = read ? word_addr_r : word_addr_r - 1'b1;
 
   always_comb begin
     active_nxt = active_r;
@@ -84,6 +99,9 @@ module dhk_dma_unpack
       format_r <= FMT_WORD;
       width_r <= '0;
       bits_r <= 7'd64;
+      scrub_r <= 1'b0;
+      scrub_seen_r <= 1'b0;
+      flush_r <= 1'b0;
     end else if (i_start) begin
       active_r <= 1'b1;
       arrive_r <= 1'b0;
@@ -94,17 +112,28 @@ module dhk_dma_unpack
       format_r <= i_format;
       width_r <= i_width;
       bits_r <= item_bits(i_format, i_width);
-    end else if (i_cancel) begin
-      active_r <= 1'b0;
-      arrive_r <= 1'b0;
-      left_r   <= '0;
-    end else if (active_r) begin
-      active_r <= active_nxt;
-      arrive_r <= read;
-      left_r <= left_nxt;
-      level_r <= level_nxt;
-      reservoir_r <= active_nxt ? reservoir_nxt : '0;
-      word_addr_r <= word_addr_nxt;
+      scrub_r <= i_scrub;
+      scrub_seen_r <= 1'b0;
+      flush_r <= 1'b0;
+    end else begin
+      flush_r <= stop && scrub_r && (scrub_seen_r || scrub_write);
+      if (scrub_write) begin
+        scrub_seen_r <= 1'b1;
+      end
+      if (i_cancel) begin
+        active_r <= 1'b0;
+        arrive_r <= 1'b0;
+        left_r <= '0;
+        level_r <= '0;
+        reservoir_r <= '0;
+      end else if (active_r) begin
+        active_r <= active_nxt;
+        arrive_r <= read;
+        left_r <= left_nxt;
+        level_r <= level_nxt;
+        reservoir_r <= active_nxt ? reservoir_nxt : '0;
+        word_addr_r <= word_addr_nxt;
+      end
     end
   end
 
@@ -123,9 +152,15 @@ module dhk_dma_unpack
     end
   end
 
+  // Data registers are cleared after the last item and on a cancel, so that no word of a
+  // stream stays behind once the command has ended.
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (!i_rst_n) begin
+      field_r <= '0;
+    end else if (take && !i_cancel) begin
       field_r <= combined[63:0] & field_mask;
+    end else if (field_last_r || i_cancel) begin
+      field_r <= '0;
     end
   end
 
@@ -180,11 +215,16 @@ module dhk_dma_unpack
 
   // Outputs hold between items so that consumers see no toggling
   always_ff @(posedge i_clk) begin
-    if (field_valid_r && !is_word) begin
-      coef_r <= coef_value;
-    end
-    if (field_valid_r && is_word) begin
-      word_r <= field_r;
+    if (!i_rst_n || done_r || i_cancel) begin
+      coef_r <= '0;
+      word_r <= '0;
+    end else begin
+      if (field_valid_r && !is_word) begin
+        coef_r <= coef_value;
+      end
+      if (field_valid_r && is_word) begin
+        word_r <= field_r;
+      end
     end
   end
 
@@ -194,7 +234,7 @@ module dhk_dma_unpack
   assign o_word = word_r;
   assign o_done = done_r;
   assign o_check_failed = check_failed_r;
-  assign o_busy = active_r || field_valid_r || coef_valid_r || word_valid_r;
+  assign o_busy = active_r || field_valid_r || coef_valid_r || word_valid_r || flush_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -203,6 +243,13 @@ module dhk_dma_unpack
 
   a_no_bubble :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) active_r && arrive_r |-> take);
+
+  a_scrub_port_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({read, scrub_write, flush_r}));
+
+  a_scrub_in_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      scrub_write || flush_r |-> 32'(o_ram_addr) < BUFFER_WORDS);
 
   a_read_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -210,6 +210,11 @@ class Program:
 
     def at(self, cycle, unit, enable, cond="COND_ALWAYS", links=(), **fields):
         assert unit in UNITS and cycle >= 0
+        # The stream and pack engines of dhk_dma end on their last item, so an empty
+        # command would never report done
+        if fields.get("op") in ("DMA_STREAM", "DMA_PACK") and fields.get("count", 0) < 1:
+            sys.exit("dhk_seq_rom_gen.py: %s %s has a count of %s, at least one item is needed"
+                     % (self.name, fields["op"], fields.get("count")))
         self.segments[-1].commands.append((cycle, unit, fields, enable, cond, tuple(links)))
         return cycle + max(enable, 1)
 

@@ -58,10 +58,17 @@ module dhk_top_word_split
     end
   end
 
-  // The entries are public words and are not reset.
+  // An entry is cleared as its high half leaves, because the words of an IMPORT carry z
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      fifo_r[write_ptr_r] <= i_word;
+    if (!i_rst_n) begin
+      fifo_r <= '0;
+    end else begin
+      if (pop) begin
+        fifo_r[read_ptr_r] <= '0;
+      end
+      if (i_valid) begin
+        fifo_r[write_ptr_r] <= i_word;
+      end
     end
   end
 

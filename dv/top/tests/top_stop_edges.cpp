@@ -103,6 +103,9 @@ class ReviewTest {
     secret_we = signals.find(secret, "ram_we");
     secret_data = signals.find(secret, "ram_wr_data");
     secret_mode = signals.find(secret, "mode_r");
+    std::string host = signals.outermost_scope({"o_comp_req_valid", "i_comp_req_ready", "o_job_valid", "i_job_done"});
+    comp_req_valid = signals.find(host, "o_comp_req_valid");
+    comp_req_ready = signals.find(host, "i_comp_req_ready");
     bench.monitors.push_back([this] { watch(); });
     bench.monitors.push_back([this] { watch_dry(); });
   }
@@ -118,6 +121,7 @@ class ReviewTest {
   SignalRef ks_cmd_valid, ks_cmd, ks_s_valid, ks_s, secret_beat, secret_we, secret_data, secret_mode;
   std::string key_scope;
   SignalRef key_unmask_en, key_unmask_out, key_mem_valid, held_key;
+  SignalRef comp_req_valid, comp_req_ready;
   ModelKey decaps_key;
 
   // OBSERVATIONS
@@ -125,6 +129,7 @@ class ReviewTest {
   uint64_t stop_cycle = 0;  // the sequencer leaves MODE_RUN for MODE_DRAIN
   uint64_t ctrl_rise = 0;
   uint64_t unmask_cycle = 0;  // first cycle of the K unmask enable in the job
+  uint64_t take_cycle = 0;    // record request taken by dhk_dma
   uint64_t mode_before = MODE_IDLE;
   bool ctrl_before = false;
 
@@ -147,6 +152,7 @@ class ReviewTest {
     if (request && !ctrl_before) ctrl_rise = bench.cycle;
     ctrl_before = request;
     if (!unmask_cycle && key_unmask_en.value()) unmask_cycle = bench.cycle;
+    if (comp_req_valid.value() && comp_req_ready.value()) take_cycle = bench.cycle;
 
     if (stage == Stage::OFF) return;
     if (!underflow_cycle && force.underflow.value()) underflow_cycle = bench.cycle;
@@ -223,7 +229,7 @@ class ReviewTest {
   }
 
   void clear_observations() {
-    job_start = stop_cycle = ctrl_rise = unmask_cycle = 0;
+    job_start = stop_cycle = ctrl_rise = unmask_cycle = take_cycle = 0;
   }
 
   void settle() {
@@ -470,17 +476,89 @@ class ReviewTest {
     clear_observations();
     jobs.decaps_fresh(DHK_PSET_512, DECAPS_SLOT, decaps_key, "DECAPS after the abort");
   }
+
+  // ABORT AROUND THE TAKE OF AN IMPORT RECORD
+  // A clean ML-KEM-512 IMPORT gives the cycle, counted from the job's start, in which dhk_dma
+  // takes its record request. The same IMPORT is then aborted with the CTRL write accepted
+  // from two cycles before to two cycles after that take. An OK record must leave the slot
+  // valid and an ABORTED record must leave it empty, and one run must put the abort in the
+  // take cycle itself.
+  void abort_at_record_take() {
+    bench.begin_case("import512-abort-record_take");
+    TB_CHECK(comp_req_valid.found() && comp_req_ready.found(),
+             "o_comp_req_valid or i_comp_req_ready of dhk_host not found");
+    ModelKey key = model_key(DHK_PSET_512, 0x5EEB);
+    auto import_desc = [&] {
+      Descriptor desc;
+      desc.opcode = DHK_OP_IMPORT;
+      desc.pset = DHK_PSET_512;
+      desc.slot = IMPORT_SLOT;
+      desc.policy = DHK_POLICY_MEMORY;
+      desc.tag = jobs.next_tag();
+      desc.in_addr = DK_AREA;
+      return desc;
+    };
+    bench.mem->write_bytes(DK_AREA, key.pair.dk);
+
+    // Write latency of CTRL, from the call to its acceptance
+    uint64_t call = bench.cycle;
+    bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK);
+    uint64_t latency = bench.write_accept_cycle - call;
+    settle();
+
+    clear_observations();
+    JobResult clean = sw.run(import_desc(), JOB_LIMIT);
+    TB_CHECK(clean.completed && clean.record.status == DHK_ST_OK, "clean IMPORT status %s",
+             status_name(clean.record.status));
+    TB_CHECK(job_start && take_cycle > job_start, "clean IMPORT: no record take seen");
+    uint64_t take_at = take_cycle - job_start;
+    settle();
+
+    bool hit = false;
+    for (int offset = -2; offset <= 2; ++offset) {
+      clear_observations();
+      sw.post(import_desc());
+      sw.doorbell();
+      bench.wait_for([&] { return job_start != 0; }, 5000, "start of the IMPORT");
+      uint64_t aim = job_start + take_at + uint64_t(int64_t(offset));
+      TB_CHECK(aim > bench.cycle + latency, "the record take comes too early to aim the abort at it");
+      if (aim > bench.cycle + latency) bench.ticks(aim - latency - bench.cycle);
+      bench.write_ok(DHK_REG_CTRL, DHK_CTRL_ABORT_MASK);
+      uint64_t accepted = bench.write_accept_cycle;
+      bool ended = sw.wait_irq(JOB_LIMIT, "interrupt after the aborted IMPORT");
+      std::vector<Record> records = sw.collect();
+      sw.clear_irq();
+      settle();
+      bench.wait_for([&] { return !stores.zeroize_busy(); }, 5000, "end of the zeroize");
+
+      int64_t delta = int64_t(accepted) - int64_t(take_cycle);
+      if (take_cycle && delta == 0) hit = true;
+      bool valid = (sw.slot_valid() >> IMPORT_SLOT & 1u) != 0;
+      uint32_t status = records.empty() ? 0xFF : records.front().status;
+      std::printf("import512-abort-record_take: abort accepted %+ld cycles from the record take, status %s, slot %s\n",
+                  long(delta), records.empty() ? "none" : status_name(status), valid ? "valid" : "empty");
+      TB_CHECK(ended && records.size() == 1, "abort %+d: %zu records", offset, records.size());
+      TB_CHECK(status != DHK_ST_OK || valid, "abort %+ld cycles from the take: OK record but slot %d empty",
+               long(delta), IMPORT_SLOT);
+      TB_CHECK(status != DHK_ST_ABORTED || !valid, "abort %+ld cycles from the take: ABORTED record but slot %d valid",
+               long(delta), IMPORT_SLOT);
+      TB_CHECK(status == DHK_ST_OK || status == DHK_ST_ABORTED, "abort %+d: status %s", offset,
+               status_name(status));
+    }
+    TB_CHECK(hit, "no abort was accepted in the cycle of the record take, so the case misses its aim");
+  }
 };
 
 }  // namespace
 
 TOP_TEST(top_stop_edges) {
   ReviewTest test(argc, argv);
-  test.bench.plan({"sweep", "rng_underflow-import768-hz", "decaps512-abort-key_unmask", "rng_underflow-import768-s",
-                   "rng_underflow-decaps768-read_s"});
+  test.bench.plan({"sweep", "rng_underflow-import768-hz", "decaps512-abort-key_unmask", "import512-abort-record_take",
+                   "rng_underflow-import768-s", "rng_underflow-decaps768-read_s"});
   test.start();
   test.underflow_in_hz_stream();
   test.abort_in_key_unmask();
+  test.abort_at_record_take();
   test.underflow_in_import_s();
   test.underflow_in_read_s();
   return test.bench.finish();

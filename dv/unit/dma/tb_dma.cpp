@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -321,6 +322,15 @@ void test_load(Bench& b) {
     std::vector<uint8_t> back = b.buffer_words(0, int(bytes / 16));
     bool same = std::equal(back.begin(), back.end(), data.begin() + long(offset));
     TB_CHECK(same, "LOAD part %d of set %d read back differently", part, pset);
+
+    // s-hat and z are erased by the stream that reads them, public parts are kept
+    bool secret = part == PART_DK_S || part == PART_DK_HZ;
+    TB_CHECK(b.top->o_word == 0, "LOAD part %d of set %d: o_word not cleared after the stream", part, pset);
+    std::vector<uint8_t> again = b.buffer_words(0, int(bytes / 16));
+    bool kept = std::equal(again.begin(), again.end(), data.begin() + long(offset));
+    bool zero = std::all_of(again.begin(), again.end(), [](uint8_t x) { return x == 0; });
+    TB_CHECK(secret ? zero : kept, "LOAD part %d of set %d: second read-back %s", part, pset,
+             secret ? "not zero" : "changed");
   }
 }
 
