@@ -441,8 +441,9 @@ A read-through of the RTL of ``dhk_host`` and ``dhk_dma`` gave rows H1 and D1.
      - After a LOAD of PART_DK_S or PART_DK_HZ, every STREAM writes zero over
        each buffer word as it arrives and ends with a read of a zeroed word.
        The stream engine clears its data registers after the last item and
-       on ABORT, and the word split clears each entry as it leaves. Program
-       lengths and cycle counts are unchanged.
+       on ABORT, and the word split clears each entry as it leaves. The
+       microcode is unchanged, and ``top_decaps`` still measures 13,772
+       cycles for an ML-KEM-768 DECAPS.
      - ``top_scrub``, which searches every register and RAM word outside
        ``dhk_keyslot`` for z after an IMPORT at each set, after IMPORT and
        ZEROIZE, and after IMPORT and a soft reset. It fails on the earlier

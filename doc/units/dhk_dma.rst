@@ -206,6 +206,8 @@ the memory contents. The test checks:
 
 * every LOAD part at each parameter set, with buffers across a 4 KB boundary, and the
   burst list against the split rule,
+* a second read-back of each part, which must find PART_DK_S and PART_DK_HZ zeroed by
+  the first and every other part unchanged, with o_word zero after each stream,
 * Decompress and raw fields of u and v at every width, the word stream, ByteDecode_12
   with the modulus check (fields at or above q come out as zero) and the reduction of
   every value from 3329 to 4095,
