@@ -438,8 +438,9 @@ A read-through of the RTL of ``dhk_host`` and ``dhk_dma`` gave rows H1 and D1.
        the FIFO of the keyslot word split, until a later job overwrote them.
        Neither ZEROIZE nor the clear program reaches these registers.
      - medium
-     - After a LOAD of PART_DK_S or PART_DK_HZ, every STREAM writes zero over
-       each buffer word as it arrives and ends with a read of a zeroed word.
+     - After a LOAD of PART_DK_S or PART_DK_HZ, and up to the next command
+       other than STREAM, every STREAM writes zero over each buffer word as
+       it arrives and ends with a read of a zeroed word.
        The stream engine clears its data registers after the last item and
        on ABORT, and the word split clears each entry as it leaves. The
        microcode is unchanged, and ``top_decaps`` still measures 13,772

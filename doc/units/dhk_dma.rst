@@ -133,11 +133,12 @@ Secret words in the buffer
 --------------------------
 
 PART_DK_S and PART_DK_HZ bring s-hat and z into the buffer unmasked. After a LOAD of
-either part, every STREAM writes zero over each buffer word in the cycle the word
-arrives from the RAM. An item takes at most 64 bits, so the stream never reads in an
+either part, and up to the next command other than STREAM, every STREAM writes zero
+over each buffer word in the cycle the word arrives from the RAM. A later job can
+therefore pack words, stream them and still write them out, as KEYGEN does with ek. An item takes at most 64 bits, so the stream never reads in an
 arrival cycle and the port is free. The RAM holds its last read word at its output, so
 a STREAM that has zeroed a word ends with one more read of that word, in the cycle
-after its last item is taken. Stream timing and o_done are unchanged. Each of these
+after its last item is taken. The scrub adds no cycle to a STREAM. Each of these
 streams reads its words once, so s-hat and z leave the buffer as they are streamed to
 dhk_keyslot, and an IMPORT that ends OK leaves only public words behind.
 
@@ -207,7 +208,8 @@ the memory contents. The test checks:
 * every LOAD part at each parameter set, with buffers across a 4 KB boundary, and the
   burst list against the split rule,
 * a second read-back of each part, which must find PART_DK_S and PART_DK_HZ zeroed by
-  the first and every other part unchanged, with o_word zero after each stream,
+  the first and every other part unchanged, with o_word zero after each stream, and
+  words packed after PART_DK_S or PART_DK_HZ unchanged by two read-backs,
 * Decompress and raw fields of u and v at every width, the word stream, ByteDecode_12
   with the modulus check (fields at or above q come out as zero) and the reduction of
   every value from 3329 to 4095,

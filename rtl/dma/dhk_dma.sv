@@ -670,9 +670,10 @@ module dhk_dma
         job_error_r <= 1'b1;
       end
 
-      // The streams of s and of H(ek) and z erase what they read
-      if (cmd_load) begin
-        buffer_secret_r <= i_cmd.part inside {PART_DK_S, PART_DK_HZ};
+      // The streams of s and of H(ek) and z erase what they read. Any other command that
+      // reaches the buffer ends the flag, because a later job may stream words it packed.
+      if (i_cmd_valid && i_cmd.op != DMA_STREAM) begin
+        buffer_secret_r <= cmd_load && i_cmd.part inside {PART_DK_S, PART_DK_HZ};
       end
 
       if (cmd_abort) begin
@@ -809,6 +810,10 @@ module dhk_dma
   a_stream_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stream_age_r[STREAM_LATENCY-1] |-> o_coef_valid || o_word_valid);
+
+  a_scrub_after_secret_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      unpack_ram_we |-> buffer_secret_r && job_op_r == DMA_STREAM);
 
   a_comp_one_at_a_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_comp_req_ready |-> !comp_busy_r);

@@ -331,6 +331,21 @@ void test_load(Bench& b) {
     bool zero = std::all_of(again.begin(), again.end(), [](uint8_t x) { return x == 0; });
     TB_CHECK(secret ? zero : kept, "LOAD part %d of set %d: second read-back %s", part, pset,
              secret ? "not zero" : "changed");
+
+    // Words packed after a secret part are streamed as often as a job needs them
+    if (secret) {
+      std::vector<uint8_t> words = b.random_bytes(64);
+      for (int w = 0; w < 8; ++w) {
+        uint64_t v = 0;
+        for (int i = 0; i < 8; ++i) v |= uint64_t(words[size_t(w * 8 + i)]) << (8 * i);
+        b.word_feed.push_back(v);
+      }
+      TB_CHECK(b.run(b.pack(FMT_WORD, 0, 0, 8)) == ST_OK, "PACK words after part %d", part);
+      for (int pass = 0; pass < 2; ++pass) {
+        std::vector<uint8_t> packed = b.buffer_words(0, 4);
+        TB_CHECK(packed == words, "LOAD part %d of set %d: packed words changed by read-back %d", part, pset, pass);
+      }
+    }
   }
 }
 
