@@ -195,8 +195,8 @@ module dhk_dma
   assign ar_host_pick = i_desc_req_valid && !i_ring_hold;
 
   // Ring requests are taken only into an empty slice, not in the cycle that it drains, so
-  // neither the AXI ready nor i_rst_n reaches o_desc_req_ready or o_comp_req_ready. With
-  // the hold buffers on those inputs the port-to-port path had 10 ps of slack in layout.
+  // neither the AXI ready nor i_rst_n reaches o_desc_req_ready or o_comp_req_ready. Those
+  // inputs collect hold buffers in layout, which left too little of a port-to-port budget.
   assign ar_host_load = !ar_valid_r && read_room && ar_host_pick;
   assign ar_burst_load = (!ar_valid_r || ar_done) && read_room && !ar_host_pick && read_burst_valid;
   assign ar_load = ar_host_load || ar_burst_load;

@@ -19,8 +19,8 @@ module dhk_rng_consumer
       RAND_W_CBD + RAND_W_KEYSLOT;
 
   // STEERING
-  // Each register starts where the registers ahead of it in rng_load_t end. With shifters on
-  // the summed offsets the module took 45,716 cells.
+  // Each register starts where the registers ahead of it in rng_load_t end. The slices are
+  // ORed under the load flags, because shifters on the summed offsets were far larger.
   localparam rng_load_t AHEAD_PAMS = '{mkeccak: 1'b1, default: 1'b0};
   localparam rng_load_t AHEAD_DECODE = '{mkeccak: 1'b1, pams: 1'b1, default: 1'b0};
   localparam rng_load_t AHEAD_CBD = '{keyslot: 1'b0, cbd: 1'b0, default: 1'b1};

@@ -18,8 +18,8 @@ module dhk_rng_residue
   typedef logic [BUFFER_COUNT_W-1:0] count_t;
 
   // The buffer is a packed array, which synthesis maps straight to flops. Unpacked, it was
-  // inferred as a memory with a write port per entry and chunk, and the memory write-priority
-  // pass of Yosys spent many minutes on it.
+  // inferred as a memory with a write port per entry and chunk, which the write-priority pass
+  // of Yosys handles very slowly.
   coef_t [BUFFER_DEPTH-1:0] buffer_r;
   coef_t [BUFFER_DEPTH-1:0] buffer_nxt;
   count_t count_r;
