@@ -188,7 +188,8 @@ module dhk_keyslot_miter
       && g_copy[0].u_keyslot.u_key.mem_valid_r == g_copy[1].u_keyslot.u_key.mem_valid_r
       && g_copy[0].u_keyslot.u_key.kb_valid_r == g_copy[1].u_keyslot.u_key.kb_valid_r
       && g_copy[0].u_keyslot.u_key.remaining_r == g_copy[1].u_keyslot.u_key.remaining_r
-      && g_copy[0].u_keyslot.u_key.tag_r == g_copy[1].u_keyslot.u_key.tag_r;
+      && g_copy[0].u_keyslot.u_key.tag_r == g_copy[1].u_keyslot.u_key.tag_r
+      && g_copy[0].u_keyslot.u_key.held_r == g_copy[1].u_keyslot.u_key.held_r;
 
   // PROPERTIES
 `ifdef FORMAL
