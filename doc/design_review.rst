@@ -581,6 +581,18 @@ job gave the rows below.
        cycle after.
      - ``top_stop_edges:keygen512-abort-entropy_stall``, which fails on the
        earlier RTL.
+   * - A4
+     - Abort in the issue cycle of KS_FILL_Z (KEYGEN-512), once A1 let the
+       job stop. A draw window keeps its draws after a stop, and the drain
+       waited only for the unit counters, so the closing RNG_CLEAR was
+       accepted in the cycle of the last keyslot draw of the window. The clear
+       won over the load, and the assertion ``a_no_draw_with_clear`` of
+       ``dhk_rng`` (row G1) fired.
+     - low
+     - The drain of ``dhk_seq`` also waits for every draw window to end
+       (``o_open`` of ``dhk_seq_draw``) before the clear program starts.
+     - ``top_stop_edges:keygen512-abort-fill_z_issue``, which fails on the
+       earlier RTL with the assertion.
 
 Two gaps remain. A request reaches ``dhk_seq`` two cycles after its CTRL write
 is accepted, and a K burst starts two cycles after DMA_STORE_K, so an abort

@@ -171,6 +171,7 @@ module dhk_seq
   logic rng_quiet;
   logic units_idle;
   logic drain_ready;
+  logic draw_open;
   logic step_end;
   logic stop;
   logic fetch;
@@ -214,7 +215,9 @@ module dhk_seq
   assign rng_quiet = !rng_pending_r || i_rng_done;
   assign units_idle = busy_r == '0 && issue_r == '0 && !dma_pending_r && !ks_pending_r
       && !rng_pending_r && !i_ks_busy;
-  assign drain_ready = busy_r == '0 && issue_r == '0 && !rng_pending_r;
+  // The clear program starts once every draw window has ended, because RNG_CLEAR zeroes the
+  // consumer registers that a window still loads.
+  assign drain_ready = busy_r == '0 && issue_r == '0 && !rng_pending_r && !draw_open;
 
   always_comb begin
     unique case (wait_r)
@@ -554,7 +557,8 @@ module dhk_seq
       .i_window     (step.window),
       .i_close      (program_end || mode_r == MODE_DRAIN),
       .i_mk_rand_req(i_mk_rand_req),
-      .o_rand_alloc (o_rand_alloc)
+      .o_rand_alloc (o_rand_alloc),
+      .o_open       (draw_open)
   );
 
   // ======================================================================

@@ -11,7 +11,8 @@ module dhk_seq_draw
     input logic                      i_close,       // program over, or stopped
     input logic                      i_mk_rand_req,
 
-    output rand_alloc_t o_rand_alloc
+    output rand_alloc_t o_rand_alloc,
+    output logic        o_open         // a window still draws
 );
 
   // The allocation of a cycle names the consumer registers that dhk_rng reloads at its end,
@@ -90,6 +91,8 @@ module dhk_seq_draw
     end
     o_rand_alloc.residues = residues_sum[1:0];
   end
+
+  assign o_open = on_r != '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -29,7 +29,7 @@ constexpr int DRY_SLOT = 2;             // slot of the DECAPS whose READ_S meets
 constexpr uint64_t KS_READ_S = 12;      // ks_op_e of dhk_keyslot_pkg
 constexpr uint64_t SECRET_PASS = 1;     // mode_e of dhk_keyslot_secret
 constexpr long DRY_IMPORT_BEATS = 200;  // s beats of the IMPORT before the force
-constexpr uint64_t LAST_WORD_FORCE = 215;  // force after the READ_S command, about 30 cycles before the buffer is dry
+constexpr uint64_t LAST_WORD_AIM = 251;  // cycle after the READ_S command that takes the residues of coefficient 248
 constexpr uint64_t KS_FILL_Z = 8;
 constexpr uint64_t KS_KEY_OUT = 17;
 constexpr int KEYGEN_SLOT = 3;
@@ -253,7 +253,9 @@ class ReviewTest {
       } else {
         if (ks_cmd_valid.value() && (ks_cmd.value() >> 24 & 0x1F) == KS_READ_S && read_s_seen++ == dry_passes)
           read_s_cycle = bench.cycle;
-        start = read_s_cycle && bench.cycle == read_s_cycle + LAST_WORD_FORCE;
+        // With every chunk rejected the buffer gives up three residues a cycle, so the force
+        // starts once what is left runs dry in the middle of the last word of the pass
+        start = read_s_cycle && bench.cycle + force.level.value() / 3 >= read_s_cycle + LAST_WORD_AIM;
       }
       if (start) {
         force.reject(true);
