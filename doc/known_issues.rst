@@ -6,8 +6,10 @@ test case that fails on the design as it stands, or a weakness found by review
 or by an assertion. Failing cases stay in the suite and are listed one per line
 as ``test:case`` in ``dv/known_issues.txt``, which keeps them from failing CI.
 
-Release 1.0 is not yet met. A release passes make pnr for every block, and
-only ``dhk_host``, ``dhk_seq``, ``dhk_pams`` and ``dhk_decode`` have passed it. No listed case shows data corruption or a hang.
+Release 1.0 is not yet met. A release passes make pnr for every block, and on the
+current sources and SDC only ``dhk_pams``, ``dhk_decode``, ``dhk_trivium``,
+``dhk_rng_consumer`` and ``dhk_rng_residue`` have passed it. No listed case shows
+data corruption or a hang.
 
 Failing cases and proofs
 ------------------------
@@ -24,17 +26,16 @@ Failing cases and proofs
 Targets and measurements
 ------------------------
 
-* make pnr passes for ``dhk_host``, ``dhk_seq``, ``dhk_pams`` and
-  ``dhk_decode``. ``dhk_host`` and ``dhk_seq`` passed
-  on older sources and on the SDC from before the register reference pin of the
-  port delays, and have not been run again. ``dhk_pams`` passed on its third
-  attempt, after the first two failed in clock tree synthesis on input hold
-  (best WNS -128.6 ps). ``dhk_dma`` and ``dhk_trivium`` passed clock tree
-  synthesis and global routing with positive slack and were in detailed routing
-  when these notes were written. ``dhk_cbd``, ``dhk_xof``, ``dhk_keyslot``,
-  ``dhk_poly_engine``, ``dhk_mkeccak_share``, ``dhk_rng_consumer``,
-  ``dhk_rng_residue`` and ``dhk_rng_cbd`` have no finished layout on the
-  current sources and SDC.
+* make pnr passes on the current sources and SDC for ``dhk_pams``,
+  ``dhk_decode``, ``dhk_trivium``, ``dhk_rng_consumer`` and
+  ``dhk_rng_residue``. ``dhk_pams`` passed on its third attempt, after the
+  first two failed in clock tree synthesis on input hold (best WNS -128.6 ps).
+  ``dhk_host`` and ``dhk_seq`` passed on older sources and the earlier SDC,
+  and both changed since (the record take of ``dhk_host``, the abort and
+  EK_MODULUS rules of ``dhk_seq``). ``dhk_cbd``, ``dhk_xof``, ``dhk_keyslot``,
+  ``dhk_dma``, ``dhk_poly_engine``, ``dhk_mkeccak_share`` and ``dhk_rng_cbd``
+  have no finished layout on the current sources. No block has failed two
+  attempts on the current SDC, so none is listed as a miss.
   ``dhk_rng`` (93,427 cells) and ``dhk_mkeccak`` (87,013 cells) are past
   40,000 cells. ``dhk_mkeccak`` is laid out by one share domain
   (``dhk_mkeccak_share``) and ``dhk_rng`` by four parts of its own RTL. About
@@ -133,6 +134,11 @@ Design weaknesses
   every word, leaves the words not yet streamed in the buffer unmasked until
   the next LOAD overwrites them. ``top_scrub`` covers only IMPORTs that end
   OK, followed by a ZEROIZE or a soft reset.
+* The write feed of ``dhk_dma`` keeps at most two beats in flight between
+  the buffer and the W channel and does not count the beat it pops in the
+  same cycle, so by reading of the RTL a long write runs at about two thirds
+  of the bus rate. The measured cycle counts of the programs include it and
+  meet their targets.
 * A command that reaches a busy unit is dropped. The microcode generator
   places every command after its unit's latency and assertions check it in
   simulation, but no hardware flag reports a slip. A missed PRF lane or

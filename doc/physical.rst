@@ -797,60 +797,16 @@ global routing 7. The detailed router reported 4,100 violations after its first 
 which took 17 minutes. An earlier run of the same block, on older sources, had 3,785
 violations after the first iteration.
 
-dhk_dma was laid out again on the current sources, with the ring requests restricted to
-an empty address slice (see the unit notes of dhk_dma) and the reference-pin SDC, and
-dhk_trivium, the first part of dhk_rng, beside it. Both passed floorplan, placement, clock
-tree synthesis and global routing with no negative slack, and neither needed a hold
-buffer in clock tree synthesis. They were in detailed routing when these notes were
-written, slowed by the CI run that had the machine, so neither has the figures of a
-finished layout:
+dhk_dma reached detailed routing on the sources from before the scrub of its buffer,
+with +95.3 ps of setup and +29.5 ps of hold slack after global routing and 294 router
+violations left after three iterations when that run was stopped. The scrub changed
+dhk_dma, so its next layout runs on the current sources.
 
-=============  ===========  ===========  ================  ===============
-Block, stage   Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
-=============  ===========  ===========  ================  ===============
-dhk_dma
- floorplan     18,087       40.2 %       224.6             -0.5
- placement     18,855       40.3 %       111.4             21.8
- clock tree    19,107       41.2 %       99.8              29.2
- global route                            95.3              29.5
-dhk_trivium
- floorplan     10,103       40.1 %       509.3             32.1
- placement     10,821       40.9 %       223.0             45.1
- clock tree    10,861       41.3 %       217.9             31.6
- global route                            196.0             34.5
-=============  ===========  ===========  ================  ===============
-
-The detailed router of dhk_dma went from 4,422 violations to 426 in its first two
-iterations, and that of dhk_trivium from 3,734 to 926. An earlier run of dhk_dma, on the
-sources from before the ring request change and on the earlier SDC, reached the first
-iteration of detailed routing, and its worst paths after global routing were all from
-port to port (10.0 ps from i_axi_awready to o_comp_req_ready, behind seven hold buffers
-on the input). The ring request change took the AXI readies and i_rst_n out of
-o_desc_req_ready and o_comp_req_ready.
-
-dhk_rng was laid out whole, on the sources from before its residue buffers became packed
-arrays, although its 103,735 cells are past the 40,000 at which layout runs unit by
-unit. Synthesis took 76 minutes on the loaded machine, and 656 s of its 1,651 s of CPU
-time went to the memory write-priority pass of Yosys on the two buffers. The packed
-buffers take that pass out (1,093 s of CPU for the whole Yosys run). The die is 175.8 um
-by 175.8 um at 40.1 % utilization.
-
-Timing repair in the floorplan stage started from setup WNS -265.6 ps at WC on 1,709
-endpoints, the worst in the residue buffer, on the paths from i_alloc that the synthesis
-results describe. It resized 703 instances and ended at -27.0 ps (TNS -18,072 ps, 1,120
-endpoints). Floorplan repair removed no buffer, so the buffer chains of those paths were
-still there. Timing-driven global placement removes the buffers of synthesis (1,810 of
-them in the dhk_dma run) and the resizer buffers the nets again after it, so the figure
-after placement is the first one that says whether these paths need a change to the RTL.
-The run was in global placement when these notes were written and has no later figures.
-dhk_rng is now laid out by its parts (see the layout plan), so this run will not be
-repeated.
-
-=============  ===========  ===========  ================  ===============
-Stage          Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
-=============  ===========  ===========  ================  ===============
-Floorplan      103,735      40.1 %       -27.0             30.2
-=============  ===========  ===========  ================  ===============
+dhk_rng was once laid out whole, on sources from before its residue buffers became packed
+arrays, although its 103,735 cells are past 40,000. Timing repair in the floorplan stage
+ended at -27.0 ps at WC on the paths from i_alloc that the synthesis results describe,
+and the run was stopped in global placement. The unit is now laid out by its parts (see
+the layout plan), and the keystream steering removed those paths.
 
 dhk_mkeccak has 87,013 cells, also past 40,000, so we lay out one of its three share
 domains (make pnr DESIGN=dhk_mkeccak_share FILELIST=dhk_mkeccak). The module holds the
@@ -864,50 +820,77 @@ about it (STA-0366, and STA-0471 for the cut path before placement) without any 
 on the constraints. The 200 gadgets, the sequencer, the saved seed and the rho unmask
 point of dhk_mkeccak are not in this layout. The layout has not been run yet.
 
-dhk_pams and dhk_decode passed make pnr with the SDC that takes every port delay from
-the clock pin of a register (see the constraints). Neither needed a hold buffer in clock
-tree synthesis. Both ran on the sources of the start of the layout queue, which for
-these two units are the current ones, on three cores of a loaded machine.
+The blocks below passed make pnr with the SDC that takes every port delay from the clock
+pin of a register (see the constraints). None needed a hold buffer in clock tree
+synthesis. Every run ended with no unrouted net, no router DRC violation, no negative
+setup or hold TNS at either corner, a minimum and a maximum delay on every port bit and
+no unconstrained endpoint. dhk_pams and dhk_decode ran on three cores and the dhk_rng
+parts (FILELIST=dhk_rng) on four, all on a loaded machine, so the run times are wall
+times that can differ by a factor of two.
 
-==================================  ===============  ===============  ===============
-Figure (make pnr DESIGN=<block>)    Target           dhk_pams         dhk_decode
-==================================  ===============  ===============  ===============
-Unrouted nets                       0                0                0
-Router DRC violations               0                0                0
-Setup WNS at WC                     not negative     333.7 ps         776.3 ps
-Hold WNS at WC                      not negative     34.4 ps          37.2 ps
-Setup WNS at BC                     not negative     976.6 ps         1,127.4 ps
-Hold WNS at BC                      not negative     17.0 ps          22.5 ps
-Setup and hold TNS, both corners    0                0                0
-Port bits without min or max delay  0                0 of 2,478       0 of 927
-Unconstrained endpoints             0                0                0
-Instances without fill cells                         20,786           13,257
-Utilization                                          43.3 %           43.2 %
-Die                                                  86.4 by 86.1 um  71.7 by 71.6 um
-Run time, peak memory                                79 min, 7.5 GB   59 min, 5.1 GB
-==================================  ===============  ===============  ===============
+================  =========  ======  ================  ==============  =====  ============
+Block             Instances  Util.   Setup WNS (ps)    Hold WNS (ps)   Port   Run time,
+                                     WC, BC            WC, BC          bits   peak memory
+================  =========  ======  ================  ==============  =====  ============
+dhk_pams          20,786     43.3 %  333.7, 976.6      34.4, 17.0      2,478  79 min, 7.5 GB
+dhk_decode        13,257     43.2 %  776.3, 1,127.4    37.2, 22.5      927    59 min, 5.1 GB
+dhk_trivium       10,861     41.3 %  165.4, 891.6      45.3, 32.8      549    78 min, 5.2 GB
+dhk_rng_consumer  7,026      47.0 %  667.3, 1,118.3    82.6, 47.1      1,682  33 min, 3.3 GB
+dhk_rng_residue   13,566     39.4 %  77.7, 287.0       43.7, 32.9      94     88 min, 5.2 GB
+================  =========  ======  ================  ==============  =====  ============
 
-=============  ===========  ===========  ================  ===============
-Block, stage   Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
-=============  ===========  ===========  ================  ===============
+The instances are counted without fill cells. The dies are square: 86.4 um for dhk_pams,
+71.7 um for dhk_decode, about 60 um for dhk_trivium, 45 um for dhk_rng_consumer and 66 um
+for dhk_rng_residue. The three parts of dhk_rng ran on the sources of commit bf36540, and
+their files have changed since in comments only.
+
+================  ===========  ===========  ================  ===============
+Block, stage      Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
+================  ===========  ===========  ================  ===============
 dhk_pams
- floorplan     18,324       40.2 %       535.7             30.2
- placement     20,390       41.6 %       368.7             36.7
- clock tree    20,786       43.3 %       339.7             2.0
- global route                            291.4             12.1
- final         20,786       43.3 %       333.7             17.0
+ floorplan        18,324       40.2 %       535.7             30.2
+ placement        20,390       41.6 %       368.7             36.7
+ clock tree       20,786       43.3 %       339.7             2.0
+ global route                               291.4             12.1
+ final            20,786       43.3 %       333.7             17.0
 dhk_decode
- floorplan     11,679       40.2 %       1,229.6           30.2
- placement     12,927       41.3 %       827.6             36.7
- clock tree    13,257       43.2 %       811.5             11.0
- global route                            749.6             17.0
- final         13,257       43.2 %       776.3             22.5
-=============  ===========  ===========  ================  ===============
+ floorplan        11,679       40.2 %       1,229.6           30.2
+ placement        12,927       41.3 %       827.6             36.7
+ clock tree       13,257       43.2 %       811.5             11.0
+ global route                               749.6             17.0
+ final            13,257       43.2 %       776.3             22.5
+dhk_trivium
+ floorplan        10,103       40.1 %       509.3             32.1
+ placement        10,821       40.9 %       223.0             45.1
+ clock tree       10,861       41.3 %       217.9             31.6
+ global route                               196.0             34.5
+ final            10,861       41.3 %       165.4             32.8
+dhk_rng_consumer
+ floorplan        5,415        40.3 %       1,186.2           30.5
+ placement        6,926        45.4 %       666.3             44.0
+ clock tree       7,026        47.0 %       651.9             46.2
+ global route                               623.9             48.3
+ final            7,026        47.0 %       667.3             47.1
+dhk_rng_residue
+ floorplan        14,037       40.1 %       265.5             26.1
+ placement        13,435       38.4 %       94.3              43.4
+ clock tree       13,566       39.4 %       100.6             33.0
+ global route                               62.5              35.3
+ final            13,566       39.4 %       77.7              32.9
+================  ===========  ===========  ================  ===============
 
 The detailed router of dhk_pams went from 4,479 violations to 510, 266, 1 and 0, and that
 of dhk_decode from 2,269 to 141, 34 and 0. The worst setup path of dhk_pams at WC runs
 from i_code into the interval bound products of the lane (u_lane.prod_lo_r), and that of
 dhk_decode from i_rst_n through the reset buffer tree into the message register.
+
+The detailed router of dhk_trivium went from 3,734 violations to 926, 733, 9, 4, 4 and 0,
+that of dhk_rng_consumer from 1,347 to 214, 107 and 0, and that of dhk_rng_residue from
+5,426 to 1,501, 1,127, 67, 10, 9, 9 and 0. The worst setup path at WC of dhk_trivium runs
+from the state into o_stream, that of dhk_rng_consumer from i_load into the dhk_pams
+register, and that of dhk_rng_residue is the port-to-port path from i_pop into the dry
+test and o_underflow, which has half of the cycle under the port budgets. dhk_rng_consumer
+is limited by its pins, with 1,682 port bits on 1,820 pin slots of its edge.
 
 dhk_pams passed on its third attempt. The first two failed in clock tree synthesis on
 hold, on paths straight from input ports into registers: the first stage of the lane

@@ -110,10 +110,16 @@ Build outputs go to `build/`, or to the folder given by `BUILD=`.
 ## Release 1.0
 
 Release 1.0 is not yet met. Every feature of the requirements is built and
-runs in the top-level tests, and no listed case shows data corruption, a hang
-or a masking fault, but a release also passes `make pnr` on every block. It
-passes on `dhk_host`, `dhk_seq`, `dhk_pams` and `dhk_decode`. The other
-blocks have not finished a layout on the current sources (see the known issues).
+runs in the top-level tests, and no listed case shows data corruption or a
+hang, but a release also passes `make pnr` on every block. On the current SDC
+it passes on `dhk_pams`, `dhk_decode` and three of the four parts of
+`dhk_rng` (`dhk_trivium`, `dhk_rng_consumer`, `dhk_rng_residue`). `dhk_host`
+and `dhk_seq` passed on older sources and the earlier SDC, and both have
+changed since. The other blocks have not finished a layout on the current
+sources. Two weaknesses that software can see remain listed: a K burst may
+still be written when an abort is accepted in the three cycles before it,
+and a stopped IMPORT can leave s-hat or z words unmasked in the `dhk_dma`
+buffer until the next load (see the known issues).
 
 ## Measured results
 
@@ -163,11 +169,12 @@ cycles of latency.
 | gadget instances kept through synthesis | equal to the RTL | equal (281 HPC2 AND, 1 arithmetic refresh, 6 arithmetic multiply, 1 Boolean refresh, 12 share gates) | `make synth DESIGN=dhk_top` |
 | netlist query on `dhk_top`: random-bit fan-out (A), output-share cones (B), share cones of every cell (C), gadget count (D) | pass | pass (1,159 random bits, 289 gadgets, 9 unmask gates) | `make netlist-check DESIGN=dhk_top` |
 | netlist query per unit | pass | pass on `dhk_keyslot`, `dhk_cbd`, `dhk_mkeccak`, `dhk_decode`, `dhk_pams`; `dhk_poly` passes B to D; `dhk_rng`, `dhk_xof`, `dhk_seq`, `dhk_host` and `dhk_dma` have nothing to check (listed) | `make netlist-check` |
-| layout of `dhk_host` on older sources and the earlier SDC: unrouted nets, router DRC, setup and hold WNS at WC and BC | routed, no DRC, no negative slack | 0, 0, setup +199.7 and +373.8 ps, hold +47.9 and +21.1 ps | `make pnr DESIGN=dhk_host` |
-| layout of `dhk_seq`, the same figures, on older sources and the earlier SDC | routed, no DRC, no negative slack | 0, 0, setup +23.1 and +281.2 ps, hold +14.6 and +13.1 ps | `make pnr DESIGN=dhk_seq` |
+| layout of `dhk_host` on older sources and the earlier SDC (its RTL has changed since): unrouted nets, router DRC, setup and hold WNS at WC and BC | routed, no DRC, no negative slack | 0, 0, setup +199.7 and +373.8 ps, hold +47.9 and +21.1 ps | `make pnr DESIGN=dhk_host` |
+| layout of `dhk_seq`, the same figures, on older sources and the earlier SDC (its RTL has changed since) | routed, no DRC, no negative slack | 0, 0, setup +23.1 and +281.2 ps, hold +14.6 and +13.1 ps | `make pnr DESIGN=dhk_seq` |
 | layout of `dhk_pams`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +333.7 and +976.6 ps, hold +34.4 and +17.0 ps (third attempt; the first two failed in clock tree synthesis on input hold, best -128.6 ps) | `make pnr DESIGN=dhk_pams` |
 | layout of `dhk_decode`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +776.3 and +1,127.4 ps, hold +37.2 and +22.5 ps | `make pnr DESIGN=dhk_decode` |
-| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_dma` (+95.3 ps setup, +29.5 ps hold after global routing) and `dhk_trivium` (+196.0 ps, +34.5 ps) in detailed routing; `dhk_cbd`, `dhk_xof`, `dhk_keyslot`, `dhk_poly_engine`, `dhk_mkeccak_share`, `dhk_rng_consumer`, `dhk_rng_residue` and `dhk_rng_cbd` not laid out on the current sources and SDC (physical notes) | `make pnr` |
+| layout of `dhk_trivium`, `dhk_rng_consumer` and `dhk_rng_residue` (parts of `dhk_rng`), the same figures | routed, no DRC, no negative slack | 0, 0 each; setup +165.4 and +891.6, +667.3 and +1,118.3, +77.7 and +287.0 ps; hold +45.3 and +32.8, +82.6 and +47.1, +43.7 and +32.9 ps | `make pnr DESIGN=<part> FILELIST=dhk_rng` |
+| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_cbd`, `dhk_xof`, `dhk_keyslot`, `dhk_dma`, `dhk_poly_engine`, `dhk_mkeccak_share` and `dhk_rng_cbd` have no finished layout on the current sources, and `dhk_host` and `dhk_seq` none since their last changes (physical notes) | `make pnr` |
 | control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` | `make gate-reset` |
 | top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 17 minutes to build and run | `make gate-top` |
 
