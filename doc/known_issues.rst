@@ -47,14 +47,11 @@ Targets and measurements
 * make synth, make netlist-check and make gate-reset of ``dhk_top``,
   ``dhk_keyslot``, ``dhk_seq`` and ``dhk_xof``, and make gate-top, ran on the
   sources of commit 69e68cb. ``dhk_rng`` and its parts ran after the keystream
-  steering. The other units ran on commit 8546086, and their sources have
-  changed since in comments at most. The synthesis figures of the layout parts
+  steering, and the other units on commit 8546086. The review fixes merged
+  after commit 69e68cb (``dhk_host``, ``dhk_dma``, ``dhk_seq``,
+  ``dhk_keyslot``, ``dhk_rng`` and the word split of ``dhk_top``) are in none
+  of these netlists. The synthesis figures of the layout parts
   ``dhk_poly_engine`` and ``dhk_mkeccak_share`` are from older sources.
-* ``.ci/run`` took 62 minutes against the half-hour target, on this machine
-  with two layouts beside it at low priority. The mutant stage is the long
-  pole: its unit rows spend most of their 20,917 CPU seconds building their
-  unit simulators again instead of taking the objects of the main build. No
-  run on a quiet machine has been made.
 * The claim that every handshake is independent of keys and ciphertexts is a
   composition on paper (formal notes) of the unit miters and ``seq_miter``, not
   a proof of ``dhk_top``. It assumes that both engines reach the same H(ek),

@@ -123,7 +123,7 @@ buffer until the next load (see the known issues).
 
 ## Measured results
 
-Each figure names the make target whose run produced it. The figures of `make synth`, `make netlist-check` and `make gate-reset` of `dhk_top`, `dhk_keyslot`, `dhk_seq` and `dhk_xof`, and those of `make gate-top`, come from the sources of commit 69e68cb. The other units ran on commit 8546086 and have changed since in comments at most, except `dhk_rng` and the two layout parts (physical notes). Test figures come from
+Each figure names the make target whose run produced it. The figures of `make synth`, `make netlist-check` and `make gate-reset` of `dhk_top`, `dhk_keyslot`, `dhk_seq` and `dhk_xof`, and those of `make gate-top`, come from the sources of commit 69e68cb. The other units ran on commit 8546086, and `dhk_rng` and the two layout parts on the sources the physical notes give. The review fixes merged after commit 69e68cb (the record take of `dhk_host`, the buffer scrub of `dhk_dma` and the word split of `dhk_top`, the stop rules of `dhk_seq`, the key register of `dhk_keyslot`, the abort and draw rules of `dhk_rng`) are in none of these netlists. Test figures come from
 the fixed seeds in `dv/tests/cases/seeds.txt`, with the memory model at 100
 cycles of latency.
 
@@ -143,15 +143,16 @@ cycles of latency.
 | gadget instances under the fresh-draw rule (no operand change under a held draw, no nonzero b operand under gated fresh bits) in every top-level test | all | 281 of 281 HPC2 AND, 6 of 6 arithmetic multiply, 1 of 1 arithmetic refresh, 1 of 1 Boolean refresh; fires in no case | `make test` (every top-level test) |
 | single-share chi-square (s-hat after refresh, m', CBD outputs, K shares) | below threshold at 0.001 overall | pass | `make test` (`top_shares`) |
 | joint chi-square of every pair of shares (s-hat after refresh, m', CBD outputs, K shares) for two fixed secrets, and the two secrets against each other | below threshold at 0.001 overall | pass, 54 of 54 tests | `make test` (`top_share_pairs`) |
-| fault matrix, resets, entropy and XOF errors, stops across every job, requests that meet on one resource, and the random job mix | pass | pass: `top_faults` 134 of 134, `top_stops` 128 of 128, `top_meet` 36 of 36, `top_stop_edges` 5 of 5, `top_reset` 23 of 23, `top_entropy_errors` 20 of 20, `top_import_errors` 38 of 38, `top_replay`, 39 batches of `top_random` and 35 of `top_random_b` | `make test` (`top_faults`, `top_stops`, `top_meet`, `top_stop_edges`, `top_reset`, `top_entropy_errors`, `top_import_errors`, `top_replay`, `top_random`, `top_random_b`) |
+| fault matrix, resets, entropy and XOF errors, stops across every job, requests that meet on one resource, and the random job mix | pass | pass: `top_faults` 134 of 134, `top_stops` 128 of 128, `top_meet` 36 of 36, `top_stop_edges` 17 of 17, `top_reset` 23 of 23, `top_entropy_errors` 20 of 20, `top_import_errors` 39 of 39, `top_replay`, 39 batches of `top_random` and 35 of `top_random_b` | `make test` (`top_faults`, `top_stops`, `top_meet`, `top_stop_edges`, `top_reset`, `top_entropy_errors`, `top_import_errors`, `top_replay`, `top_random`, `top_random_b`) |
 | statements of the interface specification checked from the ports alone (register access rules, EXOKAY and single-beat errors, unused descriptor fields, buffers and rings at the top of memory, FATAL and soft-reset registers, interrupt timing) | pass | pass: `top_spec` 38 of 38 | `make test` (`top_spec`) |
-| further statements of the interface specification checked from the ports alone (register field widths, geometry in use, split writes, unused fields, port order of queued jobs, EK_MODULUS input reads, entropy errors and a slow source, register timing of DESC_HEAD and records, latency per program, soft reset and `i_rst_n` out of FATAL) | pass | pass: `top_spec_b` 18 of 18 | `dv/run_tests.sh` on `top_spec_b` alone, as `make test` runs it |
+| further statements of the interface specification checked from the ports alone (register field widths, geometry in use, split writes, unused fields, port order of queued jobs, EK_MODULUS input reads, entropy errors and a slow source, register timing of DESC_HEAD and records, latency per program, soft reset and `i_rst_n` out of FATAL) | pass | pass: `top_spec_b` 18 of 18 | `make test` (`top_spec_b`) |
+| no z word of an IMPORT left in any register or RAM outside `dhk_keyslot` after the job, after a ZEROIZE and after a soft reset | none found | none found, `top_scrub` 5 of 5 | `make test` (`top_scrub`) |
 | random job mix on 79 further seeds (24,050 jobs, 300 aborts, 194 soft resets, 118.6 million cycles) | pass | pass, no data corruption, hang or assertion firing | the seeds of `dv/tests/cases/soak_seeds.txt`, each run alone as `make soak` runs it |
 | lane gadgets and fresh bits a coefficient | at most 40 and 120 | 39 and 117 (decoder 38 and 114) | `make test` (`lane`, `pams`, `decode`) |
 | masked Keccak-f, cycles and fresh bits a permutation | | 264 and 115,200 | `make test` (`mkeccak`) |
 | NTT, inverse NTT and product, cycles | | 460, 460 and 273 | `make test` (`poly_engine`) |
-| tests | all pass or listed | 744 passed, 0 failed, none listed | `make test` |
-| line and branch coverage of `rtl/` | 90% | 99.9% of lines (1,767 of 1,769), 99.7% of branches (1,153 of 1,156) | `make test` |
+| tests | all pass or listed | 789 passed, 0 failed, none listed | `make test` |
+| line and branch coverage of `rtl/` | 90% | 99.9% of lines (1,773 of 1,775), 99.7% of branches (1,167 of 1,170) | `make test` |
 | test-plan cover points hit | all | 92 of 92 | `make test` |
 | lane and message decoding proofs | proved | proved in composed parts (`lane` tasks `compare`, `stages`, `decode`; lemmas `lane_error`, `lane_window`, `lane_interval`); the single end-to-end property is undecided in 900 s and kept in `dv/formal/long` | `make formal` |
 | sequencer miter | | proved unbounded by k-induction | `make formal` (`seq_miter`) |
@@ -162,7 +163,7 @@ cycles of latency.
 | `dhk_host` abort: every descriptor taken before an abort completes as ABORTED | proved | proved unbounded by k-induction at depth 4 | `make formal` (`host_abort` task `wrap`) |
 | all proofs of `make formal` | proved | 33 of 33 proved (every task and lemma) | `make formal` |
 | mutants of 30 drawn | at most 2 waived | 27 killed (M24 proved equivalent by eqy), 2 waived as equivalent (M17, M18), 0 survived, 0 unusable; deliberate test bugs 8 of 8 caught | `make mutants` (in `.ci/run`) |
-| `.ci/run` on eight cores | 30 minutes | not met: 62 minutes (3,729 s) on this machine, with two layouts in detailed routing beside it at low priority; the tests and coverage took about 29 minutes, lint, elaboration and the proofs about 16, and the mutant stage was the long pole (20,917 CPU-s, 18,283 of them verilating and building the unit simulators of the mutant rows) | `.ci/run` |
+| `.ci/run` on eight cores | 30 minutes | 10 minutes 37 s on a clean clone with an empty HOME, with the two layouts of the machine stopped for the run; the mutant stage took 1,532 CPU-s and the top-level test runs 995 CPU-s | `.ci/run` |
 | setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +538.7 ps; `dhk_rng` alone +112.9 ps | `make synth DESIGN=<block>` |
 | hold slack at the fast corner, before placement | | `dhk_top` +1.6 ps | `make synth DESIGN=dhk_top` |
 | whole engine, cells, area and macros | | 389,212 cells, 69,194 µm², 46 macros | `make synth DESIGN=dhk_top` |
