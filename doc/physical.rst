@@ -776,26 +776,13 @@ combinational from port to port, so it gets half of the cycle under the port bud
 
 dhk_poly has 53,335 cells, past the 40,000 at which layout runs unit by unit, so we lay
 out one of its three identical share engines with its eight bank RAMs (make pnr
-DESIGN=dhk_poly_engine FILELIST=dhk_poly). Its synthesis in this run gave 17,250 cells
-and 3,943 um2 on a die of 101.8 um by 101.8 um. The run passed floorplan, placement, clock
-tree synthesis and global routing with no negative slack and no routing overflow, and was
-in the first iteration of detailed routing when these notes were written, so it has no
-figures of a finished layout yet.
-
-=============  ===========  ===========  ================  ===============
-Stage          Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
-=============  ===========  ===========  ================  ===============
-Floorplan      17,888       40.4 %       442.5             -17.8
-Placement      18,026       40.0 %       174.9             0.8
-Clock tree     20,537       42.3 %       271.3             0.1
-Global route                             179.1             27.9
-=============  ===========  ===========  ================  ===============
-
-Hold was negative until global placement, and no hold path was negative from detailed
-placement on. Clock tree synthesis inserted 2,329 hold buffers. Macro placement took 4 minutes and
-global routing 7. The detailed router reported 4,100 violations after its first iteration,
-which took 17 minutes. An earlier run of the same block, on older sources, had 3,785
-violations after the first iteration.
+DESIGN=dhk_poly_engine FILELIST=dhk_poly). Its layout passed on the current sources and is
+in the table of the reference-pin SDC below. Its die is about 100 um square. Hold was
+negative until global placement (-17.8 ps after floorplan), and clock tree synthesis
+inserted 45 hold buffers, against 2,329 in an earlier run on the SDC that timed the ports
+from the ideal edge. The detailed router went from 4,145 violations to 404, 261, 4 and 0.
+The worst setup path at WC runs from i_ctl into the pre-stage register of a butterfly
+(u_bf0.pre_a_r).
 
 dhk_dma reached detailed routing on the sources from before the scrub of its buffer,
 with +95.3 ps of setup and +29.5 ps of hold slack after global routing and 294 router
@@ -821,12 +808,13 @@ on the constraints. The 200 gadgets, the sequencer, the saved seed and the rho u
 point of dhk_mkeccak are not in this layout. The layout has not been run yet.
 
 The blocks below passed make pnr with the SDC that takes every port delay from the clock
-pin of a register (see the constraints). None needed a hold buffer in clock tree
-synthesis. Every run ended with no unrouted net, no router DRC violation, no negative
+pin of a register (see the constraints). Only dhk_poly_engine needed hold buffers in
+clock tree synthesis (45). Every run ended with no unrouted net, no router DRC violation, no negative
 setup or hold TNS at either corner, a minimum and a maximum delay on every port bit and
-no unconstrained endpoint. dhk_pams and dhk_decode ran on three cores and the dhk_rng
-parts (FILELIST=dhk_rng) on four, all on a loaded machine, so the run times are wall
-times that can differ by a factor of two.
+no unconstrained endpoint. dhk_pams and dhk_decode ran on three cores, and the dhk_rng
+parts (FILELIST=dhk_rng) and dhk_poly_engine (FILELIST=dhk_poly) on four, all on a loaded
+machine, so the run times are wall times that can differ by a factor of two. The run of
+dhk_poly_engine includes about 25 minutes in which it was stopped for CI runs.
 
 ================  =========  ======  ================  ==============  =====  ============
 Block             Instances  Util.   Setup WNS (ps)    Hold WNS (ps)   Port   Run time,
@@ -837,12 +825,14 @@ dhk_decode        13,257     43.2 %  776.3, 1,127.4    37.2, 22.5      927    59
 dhk_trivium       10,861     41.3 %  165.4, 891.6      45.3, 32.8      549    78 min, 5.2 GB
 dhk_rng_consumer  7,026      47.0 %  667.3, 1,118.3    82.6, 47.1      1,682  33 min, 3.3 GB
 dhk_rng_residue   13,566     39.4 %  77.7, 287.0       43.7, 32.9      94     88 min, 5.2 GB
+dhk_poly_engine   18,253     40.7 %  181.3, 887.8      40.7, 8.2       200    98 min, 7.1 GB
 ================  =========  ======  ================  ==============  =====  ============
 
 The instances are counted without fill cells. The dies are square: 86.4 um for dhk_pams,
 71.7 um for dhk_decode, about 60 um for dhk_trivium, 45 um for dhk_rng_consumer and 66 um
 for dhk_rng_residue. The three parts of dhk_rng ran on the sources of commit bf36540, and
-their files have changed since in comments only.
+their files have changed since in comments only. dhk_poly_engine ran on commit 71ad0fd,
+and no file of dhk_poly has changed since.
 
 ================  ===========  ===========  ================  ===============
 Block, stage      Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
@@ -877,6 +867,12 @@ dhk_rng_residue
  clock tree       13,566       39.4 %       100.6             33.0
  global route                               62.5              35.3
  final            13,566       39.4 %       77.7              32.9
+dhk_poly_engine
+ floorplan        17,888       40.4 %       442.5             -17.8
+ placement        18,026       40.0 %       164.2             -2.2
+ clock tree       18,253       40.7 %       173.5             0.2
+ global route                               126.4             8.7
+ final            18,253       40.7 %       181.3             8.2
 ================  ===========  ===========  ================  ===============
 
 The detailed router of dhk_pams went from 4,479 violations to 510, 266, 1 and 0, and that
@@ -962,13 +958,10 @@ o_axi_wlast, both unknown in all nine cycles while o_axi_wvalid was low. The tar
 Not run
 -------
 
-* A finished layout of any block other than dhk_host, dhk_seq, dhk_pams and dhk_decode.
-  dhk_dma and dhk_trivium were in detailed routing (see above). dhk_cbd reached detailed
-  routing and dhk_poly_engine its first iteration in earlier runs on the earlier SDC. The
-  layouts of dhk_xof, dhk_keyslot, dhk_mkeccak_share, dhk_rng_consumer, dhk_rng_residue
-  and dhk_rng_cbd were not started, because the machine could not run them beside the
-  rest of the work in the time available. dhk_host and dhk_seq were not laid out again on
-  the current sources and SDC.
+* A finished layout on the current sources of dhk_cbd, dhk_rng_cbd, dhk_dma,
+  dhk_mkeccak_share, dhk_xof and dhk_keyslot. dhk_cbd and dhk_mkeccak_share were in layout
+  when these notes were written. dhk_host and dhk_seq were laid out only on older sources
+  and the earlier SDC, and both have changed since.
 * make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
 * make gate-reset of the routed netlist of any block.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
