@@ -148,7 +148,7 @@ cycles of latency.
 | statements of the interface specification checked from the ports alone (register access rules, EXOKAY and single-beat errors, unused descriptor fields, buffers and rings at the top of memory, FATAL and soft-reset registers, interrupt timing) | pass | pass: `top_spec` 38 of 38 | `make test` (`top_spec`) |
 | further statements of the interface specification checked from the ports alone (register field widths, geometry in use, split writes, unused fields, port order of queued jobs, EK_MODULUS input reads, entropy errors and a slow source, register timing of DESC_HEAD and records, latency per program, soft reset and `i_rst_n` out of FATAL) | pass | pass: `top_spec_b` 18 of 18 | `make test` (`top_spec_b`) |
 | no z word of an IMPORT left in any register or RAM outside `dhk_keyslot` after the job, after a ZEROIZE and after a soft reset | none found | none found, `top_scrub` 5 of 5 | `make test` (`top_scrub`) |
-| random job mix on 79 further seeds (24,050 jobs, 300 aborts, 194 soft resets, 118.6 million cycles) | pass | pass, no data corruption, hang or assertion firing | the seeds of `dv/tests/cases/soak_seeds.txt`, each run alone as `make soak` runs it |
+| random job mix on 79 further seeds (24,050 jobs, 300 aborts, 194 soft resets, 118.6 million cycles) | pass | pass, no data corruption, hang or assertion firing, on sources before the review fixes of commit 5e15012; on those sources the first 12 seeds were run again and pass, the other 67 were not | the seeds of `dv/tests/cases/soak_seeds.txt`, each run alone as `make soak` runs it |
 | lane gadgets and fresh bits a coefficient | at most 40 and 120 | 39 and 117 (decoder 38 and 114) | `make test` (`lane`, `pams`, `decode`) |
 | masked Keccak-f, cycles and fresh bits a permutation | | 264 and 115,200 | `make test` (`mkeccak`) |
 | NTT, inverse NTT and product, cycles | | 460, 460 and 273 | `make test` (`poly_engine`) |
