@@ -813,8 +813,9 @@ clock tree synthesis (45). Every run ended with no unrouted net, no router DRC v
 setup or hold TNS at either corner, a minimum and a maximum delay on every port bit and
 no unconstrained endpoint. dhk_pams and dhk_decode ran on three cores, and the dhk_rng
 parts (FILELIST=dhk_rng) and dhk_poly_engine (FILELIST=dhk_poly) on four, all on a loaded
-machine, so the run times are wall times that can differ by a factor of two. The run of
-dhk_poly_engine includes about 25 minutes in which it was stopped for CI runs.
+machine, so the run times are wall times that can differ by a factor of two. The runs of
+dhk_poly_engine and dhk_cbd include about 25 minutes in which they were stopped for CI
+runs.
 
 ================  =========  ======  ================  ==============  =====  ============
 Block             Instances  Util.   Setup WNS (ps)    Hold WNS (ps)   Port   Run time,
@@ -826,13 +827,17 @@ dhk_trivium       10,861     41.3 %  165.4, 891.6      45.3, 32.8      549    78
 dhk_rng_consumer  7,026      47.0 %  667.3, 1,118.3    82.6, 47.1      1,682  33 min, 3.3 GB
 dhk_rng_residue   13,566     39.4 %  77.7, 287.0       43.7, 32.9      94     88 min, 5.2 GB
 dhk_poly_engine   18,253     40.7 %  181.3, 887.8      40.7, 8.2       200    98 min, 7.1 GB
+dhk_cbd           21,831     41.1 %  139.8, 859.9      38.5, 24.1      470    67 min, 7.6 GB
 ================  =========  ======  ================  ==============  =====  ============
 
 The instances are counted without fill cells. The dies are square: 86.4 um for dhk_pams,
 71.7 um for dhk_decode, about 60 um for dhk_trivium, 45 um for dhk_rng_consumer and 66 um
 for dhk_rng_residue. The three parts of dhk_rng ran on the sources of commit bf36540, and
-their files have changed since in comments only. dhk_poly_engine ran on commit 71ad0fd,
-and no file of dhk_poly has changed since.
+their files have changed since in comments only. dhk_poly_engine ran on commit 71ad0fd
+and dhk_cbd on commit f7465c0, and no file of either unit has changed since. dhk_cbd is
+about 86 um square. Its detailed router went from 4,998 violations to 521, 256, 4 and 0,
+and its worst setup path at WC runs from i_res_underflow into the refresh of the second
+B2A multiply, as in synthesis.
 
 ================  ===========  ===========  ================  ===============
 Block, stage      Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
@@ -873,6 +878,12 @@ dhk_poly_engine
  clock tree       18,253       40.7 %       173.5             0.2
  global route                               126.4             8.7
  final            18,253       40.7 %       181.3             8.2
+dhk_cbd
+ floorplan        21,347       40.2 %       314.2             30.2
+ placement        21,523       39.7 %       142.4             36.7
+ clock tree       21,831       41.1 %       113.7             18.1
+ global route                               70.3              22.7
+ final            21,831       41.1 %       139.8             24.1
 ================  ===========  ===========  ================  ===============
 
 The detailed router of dhk_pams went from 4,479 violations to 510, 266, 1 and 0, and that
@@ -958,9 +969,9 @@ o_axi_wlast, both unknown in all nine cycles while o_axi_wvalid was low. The tar
 Not run
 -------
 
-* A finished layout on the current sources of dhk_cbd, dhk_rng_cbd, dhk_dma,
-  dhk_mkeccak_share, dhk_xof and dhk_keyslot. dhk_cbd and dhk_mkeccak_share were in layout
-  when these notes were written. dhk_host and dhk_seq were laid out only on older sources
+* A finished layout on the current sources of dhk_rng_cbd, dhk_dma, dhk_mkeccak_share,
+  dhk_xof and dhk_keyslot. dhk_mkeccak_share and dhk_rng_cbd were in layout when these
+  notes were written. dhk_host and dhk_seq were laid out only on older sources
   and the earlier SDC, and both have changed since.
 * make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
 * make gate-reset of the routed netlist of any block.

@@ -112,8 +112,8 @@ Build outputs go to `build/`, or to the folder given by `BUILD=`.
 Release 1.0 is not yet met. Every feature of the requirements is built and
 runs in the top-level tests, and no listed case shows data corruption or a
 hang, but a release also passes `make pnr` on every block. On the current SDC
-it passes on `dhk_pams`, `dhk_decode`, `dhk_poly_engine` (one share engine
-of `dhk_poly`) and three of the four parts of `dhk_rng` (`dhk_trivium`,
+it passes on `dhk_pams`, `dhk_decode`, `dhk_cbd`, `dhk_poly_engine` (one
+share engine of `dhk_poly`) and three of the four parts of `dhk_rng` (`dhk_trivium`,
 `dhk_rng_consumer`, `dhk_rng_residue`). `dhk_host`
 and `dhk_seq` passed on older sources and the earlier SDC, and both have
 changed since. The other blocks have not finished a layout on the current
@@ -177,7 +177,8 @@ cycles of latency.
 | layout of `dhk_decode`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +776.3 and +1,127.4 ps, hold +37.2 and +22.5 ps | `make pnr DESIGN=dhk_decode` |
 | layout of `dhk_trivium`, `dhk_rng_consumer` and `dhk_rng_residue` (parts of `dhk_rng`), the same figures | routed, no DRC, no negative slack | 0, 0 each; setup +165.4 and +891.6, +667.3 and +1,118.3, +77.7 and +287.0 ps; hold +45.3 and +32.8, +82.6 and +47.1, +43.7 and +32.9 ps | `make pnr DESIGN=<part> FILELIST=dhk_rng` |
 | layout of `dhk_poly_engine` (one of the three share engines of `dhk_poly`), the same figures | routed, no DRC, no negative slack | 0, 0, setup +181.3 and +887.8 ps, hold +40.7 and +8.2 ps | `make pnr DESIGN=dhk_poly_engine FILELIST=dhk_poly` |
-| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_cbd`, `dhk_xof`, `dhk_keyslot`, `dhk_dma`, `dhk_mkeccak_share` and `dhk_rng_cbd` have no finished layout on the current sources, and `dhk_host` and `dhk_seq` none since their last changes (physical notes) | `make pnr` |
+| layout of `dhk_cbd`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +139.8 and +859.9 ps, hold +38.5 and +24.1 ps | `make pnr DESIGN=dhk_cbd` |
+| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_xof`, `dhk_keyslot`, `dhk_dma`, `dhk_mkeccak_share` and `dhk_rng_cbd` have no finished layout on the current sources, and `dhk_host` and `dhk_seq` none since their last changes (physical notes) | `make pnr` |
 | control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` | `make gate-reset` |
 | top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 17 minutes to build and run | `make gate-top` |
 
