@@ -28,13 +28,14 @@ Targets and measurements
 
 * make pnr passes on the current sources and SDC for ``dhk_pams``,
   ``dhk_decode``, ``dhk_cbd``, ``dhk_poly_engine``, ``dhk_trivium``,
-  ``dhk_rng_consumer`` and ``dhk_rng_residue``. ``dhk_pams`` passed on its third attempt, after the
-  first two failed in clock tree synthesis on input hold (best WNS -128.6 ps).
-  ``dhk_host`` and ``dhk_seq`` passed on older sources and the earlier SDC,
-  and both changed since (the record take of ``dhk_host``, the abort and
-  EK_MODULUS rules of ``dhk_seq``). ``dhk_xof``, ``dhk_keyslot``, ``dhk_dma``,
-  ``dhk_mkeccak_share`` and ``dhk_rng_cbd`` have no finished layout on the current sources. No block has failed two
-  attempts on the current SDC, so none is listed as a miss.
+  ``dhk_rng_consumer`` and ``dhk_rng_residue``. ``dhk_pams`` passed on its
+  third attempt, after the first two failed in clock tree synthesis on input
+  hold (best WNS -128.6 ps). ``dhk_host`` and ``dhk_seq`` passed on older
+  sources and the earlier SDC, and both changed since (the record take of
+  ``dhk_host``, the abort and EK_MODULUS rules of ``dhk_seq``). ``dhk_xof``,
+  ``dhk_keyslot``, ``dhk_dma``, ``dhk_mkeccak_share`` and ``dhk_rng_cbd`` have
+  no finished layout on the current sources. No block has failed two attempts
+  on the current SDC, so none is listed as a miss.
   ``dhk_rng`` (93,427 cells) and ``dhk_mkeccak`` (87,013 cells) are past
   40,000 cells. ``dhk_mkeccak`` is laid out by one share domain
   (``dhk_mkeccak_share``) and ``dhk_rng`` by four parts of its own RTL. About
