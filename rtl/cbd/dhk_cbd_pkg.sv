@@ -32,7 +32,8 @@ package dhk_cbd_pkg;
 
   typedef enum logic [1:0] {
     CBD_SAMPLE  = 2'd1,  // 256 coefficients from PRF lanes
-    CBD_MESSAGE = 2'd2   // 256 message bits to shares of bit * 1665
+    CBD_MESSAGE = 2'd2,  // 256 message bits to shares of bit * 1665
+    CBD_CLEAR   = 2'd3   // back to idle from any state, accepted while busy
   } cbd_op_e;
 
   typedef struct packed {

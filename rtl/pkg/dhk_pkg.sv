@@ -131,6 +131,7 @@ package dhk_pkg;
   localparam int unsigned STATUS_BUSY_BIT = 0;
   localparam int unsigned STATUS_FATAL_BIT = 1;
   localparam int unsigned STATUS_SWEEP_BIT = 2;
+  localparam int unsigned STATUS_FAULT_BIT = 3;  // FATAL entered on an internal fault
   localparam int unsigned STATUS_QUEUED_LSB = 4;  // four bits, 0 to 8
   localparam int unsigned STATUS_SLOT_VALID_LSB = 8;  // four bits
   localparam int unsigned STATUS_SLOT_POLICY_LSB = 12;  // four bits, 1 = key bus

@@ -25,7 +25,8 @@ package dhk_xof_pkg;
     XOF_RHO    = 3'd1,  // take rho from the next four words
     XOF_SAMPLE = 3'd2,  // fill one buffer with A-hat[row][column]
     XOF_DRAIN  = 3'd3,  // stream one buffer out
-    XOF_HASH   = 3'd4   // SHA3-256 of ek from the word stream
+    XOF_HASH   = 3'd4,  // SHA3-256 of ek from the word stream
+    XOF_CLEAR  = 3'd5   // back to idle from any state, accepted while busy
   } xof_op_e;
 
   typedef struct packed {
