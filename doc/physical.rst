@@ -57,14 +57,15 @@ Constraints
 -----------
 
 One clock of 2,500 ps (400 MHz) is defined on i_clk. ASAP7 libraries are in
-picoseconds. All other ports are timed against that clock as follows. The flops of the
+picoseconds. All other ports are timed against that clock. The flops of the
 neighbouring units hang from the same balanced tree as the block's own, so every port
 delay is taken from the clock pin of one register of the block (-reference_pin, the
 first register that STA lists). Before CTS that pin sees the ideal edge, and after it
-the pin follows the propagated tree at each corner. Timed from the ideal edge after
-CTS, every input that reaches a register needed the whole insertion delay in hold
-buffers (the dhk_pams layouts below). The top level must keep the skew between blocks
-within the hold margin that the blocks leave at their ports.
+the pin follows the propagated tree at each corner. Timed from the ideal edge, every
+input that reaches a register would need the whole insertion delay in hold buffers, and
+a virtual clock with a fixed latency cannot follow the tree at both corners. The top
+level must keep the skew between blocks within the hold margin that the blocks leave at
+their ports.
 
 ==================  =========  ==================================================================
 Constraint          Value      Reason
@@ -90,36 +91,44 @@ stage times the reset like any other input. i_rst_n gets no driving cell because
 top level feeds it through a buffer tree that layout builds.
 
 Note that a combinational path from an input to an output of a block gets 500 ps under
-these budgets. Such feedthroughs are reported below where they are the worst path.
+these budgets. Such feedthroughs are named below where they are the worst path.
 
 Layout plan
 -----------
 
 A block past 40,000 cells is laid out as parts of its own RTL. Each part is synthesized
 from the file list of the whole block (FILELIST) and timed against the same SDC, so every
-port of a part gets the budgets of a unit port. dhk_poly is laid out by one of its three
-share engines (dhk_poly_engine) and dhk_mkeccak by one of its three share domains
-(dhk_mkeccak_share), as the layout results below describe.
+port of a part gets the budgets of a unit port.
 
-dhk_rng is laid out by four parts. Every part holds whole registers with the logic in
-front of them, and no register or cycle of the unit was moved to make them.
+* dhk_poly is laid out by one of its three identical share engines with its eight bank
+  RAMs (make pnr DESIGN=dhk_poly_engine FILELIST=dhk_poly).
+* dhk_mkeccak is laid out by one of its three share domains (make pnr
+  DESIGN=dhk_mkeccak_share FILELIST=dhk_mkeccak). The module holds the 1,600-bit state of
+  one share with its linear layer, chi write-back and PRF lane register. Every input feeds
+  a register inside it and every output comes from one, so no path runs from port to
+  port. The round constant is a port (i_iota), which shares 1 and 2 tie to zero, so one
+  layout stands for all three. The module has no reset port, so STA warns that the reset
+  lines of the SDC find no i_rst_n (STA-0366, and STA-0471 for the cut path before
+  placement) without any effect on the constraints. The 200 gadgets, the sequencer, the
+  saved seed and the rho unmask point of dhk_mkeccak are outside this layout.
+* dhk_rng is laid out by the four parts below. Every part holds whole registers with the
+  logic in front of them, and no register or cycle of the unit was moved to make them.
 
-==================  ===========  ============================================  ===========
-Part                Instances    Contents                                      Cells
-==================  ===========  ============================================  ===========
-dhk_trivium         u_trivium_a  State of one instance (288 flops), its six    10,103
+==================  ===========  ============================================
+Part                Instances    Contents
+==================  ===========  ============================================
+dhk_trivium         u_trivium_a  State of one instance (288 flops), its six
                     u_trivium_b  unrolled blocks and the block-count select
-dhk_rng_consumer    u_consumer   The five consumer registers (907 flops) and   5,415
+dhk_rng_consumer    u_consumer   The five consumer registers (907 flops) and
                                  their steering from the keystream
-dhk_rng_residue     u_residue    Residue sampler, its 82-entry buffer, the     14,037
+dhk_rng_residue     u_residue    Residue sampler, its 82-entry buffer, the
                                  residue lanes and the dry test
-dhk_rng_cbd         u_cbd        CBD chunk stage, ranking, 108-entry buffer,   29,918
+dhk_rng_cbd         u_cbd        CBD chunk stage, ranking, 108-entry buffer,
                                  output block and the dry test
-==================  ===========  ============================================  ===========
+==================  ===========  ============================================
 
 The two Trivium instances are the same module with the same ports, so one layout stands
-for both. The cells are those of make synth DESIGN=<part> FILELIST=dhk_rng in the results
-below. The layouts are run with these commands:
+for both. The layouts are run with these commands:
 
 .. code-block:: sh
 
@@ -128,9 +137,8 @@ below. The layouts are run with these commands:
    make pnr DESIGN=dhk_rng_residue FILELIST=dhk_rng
    make pnr DESIGN=dhk_rng_cbd FILELIST=dhk_rng
 
-Each part is well under 40,000 cells, and the largest (dhk_rng_cbd) is about the size
-that routes in an hour. What is left in dhk_rng itself is glue of about 24,000 cells,
-taken as the 93,427 cells of the whole unit less the parts (dhk_trivium counted twice).
+What is left in dhk_rng itself is glue of about 24,000 cells, taken as the cells of the
+whole unit less those of the parts (dhk_trivium counted twice) in the synthesis table.
 The parts were synthesized alone, so this figure is an estimate. The glue holds the
 command state machine, the entropy port, the reseed register (288 flops), the three
 shares of both seeds (1,536 flops), the allocation flags and their sums, the block-count
@@ -143,19 +151,17 @@ glue into another, are timed by make synth DESIGN=dhk_rng, which has the parts f
 with the real glue between them and i_alloc at its port budget, and again in the
 synthesis of dhk_top. In the layout of a part, each port stands for the glue on its side:
 
-* The keystream leaves dhk_trivium from its state through the unrolled rounds. In
-  dhk_trivium alone this output path has 509.3 ps of slack against the 1,000 ps output
-  budget, so the stream arrives about 990 ps after the edge, close to the input budget
-  that dhk_rng_consumer assumes for i_stream.
+* The keystream leaves dhk_trivium from its state through the unrolled rounds and
+  arrives about 990 ps after the edge, close to the input budget that dhk_rng_consumer
+  assumes for i_stream.
 * The block counts (i_blocks), the load flags (i_load), the draw strobes and the residue
-  count (i_pop) come from i_alloc through a few gates of glue. They arrive somewhat later
-  than the input budget, because i_alloc itself arrives at the budget. The parts have at
-  least 528.8 ps of slack on these inputs, and the whole paths keep 579.4 ps into the
-  Trivium state, 675.5 ps into the consumer registers and 313.7 ps into the CBD buffer
-  in make synth DESIGN=dhk_rng.
+  count (i_pop) come from i_alloc through a few gates of glue, so they arrive somewhat
+  later than the input budget. The parts keep more than 500 ps of slack on these
+  inputs (synthesis results), and in make synth DESIGN=dhk_rng the whole paths keep 579.4 ps into the
+  Trivium state, 675.5 ps into the consumer registers and 313.7 ps into the CBD buffer.
 * The residue chunks (i_chunks of dhk_rng_residue) are steered in the glue after the
-  keystream arrives, so they too arrive later than the input budget. The whole path has
-  112.9 ps, the worst of the unit.
+  keystream arrives, so they too arrive later than the input budget. The whole path is
+  the worst of the unit (table below).
 * dhk_rng_residue and dhk_rng_cbd each have one combinational path from port to port, the
   draw into the dry test (i_pop and i_draw to o_underflow), which gets 500 ps. The glue
   registers the flag in underflow_r. dhk_trivium and dhk_rng_consumer have no path from
@@ -205,11 +211,10 @@ in the RTL. Every kept module must also appear in the netlist under its own name
 as in the RTL. The unmask modules dhk_unmask_arith and dhk_unmask_bool are flattened on
 purpose, so for them the check looks for each of their share gates in the netlist.
 
-We confirmed that the checks can fail on copies of the dhk_pams results. With one gadget
-instance renamed in the netlist, the report gave 39 gadgets in the RTL against 38 in the
-netlist, named the missing module and found the cell counts apart. A stray line in the
-timing summary, a missing corner, a negative setup figure, unclocked registers and a
-problem count in synth_check.txt each failed it as well.
+The report was shown to fail on copies of a synthesis result: a gadget instance renamed in
+the netlist (39 gadgets in the RTL against 38, the missing module named), a stray line in
+the timing summary, a missing corner, a negative setup figure, unclocked registers and a
+problem count in synth_check.txt.
 
 Layout checks
 -------------
@@ -241,10 +246,9 @@ Unconstrained endpoints         check_setup for inputs without an input delay,  
 The port delays are read from the SDC because STA does not list an output that has no
 output delay.
 
-We confirmed on a copy of the dhk_host results that the check fails. A DRC count of 3 in
-the metrics with the DRC report deleted, a clock of 2,000 ps in the final SDC (setup WNS
--300.3 ps at WC), a missing metrics file, and a final SDC without the -min delay of o_irq
-and the -max delay of i_desc[7] each failed it.
+The check was shown to fail on copies of a layout result: a DRC count of 3 in the metrics
+with the DRC report deleted, a clock of 2,000 ps in the final SDC, a missing metrics file,
+and a final SDC without the -min delay of one output and the -max delay of one input bit.
 
 Gate-level reset
 ----------------
@@ -273,12 +277,10 @@ unknown under a low valid on separate lines.
 The RAM macros are simulated with our models from rtl/macros. They drive all ones on the
 read port outside a read, so an unknown read port after reset is not modelled.
 
-We confirmed that the check fails when it should. Holding i_rst_n high from the start
-(GATE_RESET_CYCLES=0) fails dhk_seq on 29 of its 31 outputs and dhk_dma on 16 of its 36,
-on the netlists of the results below. A copy of an earlier dhk_dma netlist with
-o_word_valid driven X failed on o_word_valid, on all 64 bits of o_word, which the
-low-valid rule no longer covers, and on o_busy. A copy of an earlier dhk_host netlist
-with o_job_valid driven X failed on o_job_valid and on all 121 bits of o_job.
+With i_rst_n held high from the start (GATE_RESET_CYCLES=0) the check fails dhk_seq on 29
+of its 31 outputs and dhk_dma on 16 of its 36. A netlist copy with a valid driven X fails
+on that valid and on every bit of its data (o_word_valid and o_word of dhk_dma, o_job_valid
+and the 121 bits of o_job of dhk_host).
 
 Gate-level top test
 -------------------
@@ -304,95 +306,39 @@ gate model are ignored, so the netlist runs without delays. Every flop, latch an
 bit starts at a random value (--x-initial unique with +verilator+rand+reset+2 and the seed
 of top_gate in dv/tests/cases/seeds.txt), so only the reset brings the engine up.
 
+The netlist is flattened because Verilator does not get through it in reasonable time as
+instances of the platform's Verilog cell models. The C++ is compiled file by file because
+Verilator otherwise groups the files into as many units as there are build jobs, of over
+70 MB each, and at -O0 because -O1 takes about three times as long to compile for a run
+that is shorter by about half a minute.
+
 The harness is the one in dv/top. A netlist keeps the ports of dhk_top but not the names
 of its internal signals, so the gate build links only dv/top/main.cpp and
 dv/top/tests/top_gate.cpp. That test reaches the engine through the ports alone, using
 top_bench.h, top_software.h and top_jobs.h, and the tests that read internal signals
 through top_probe.h and top_internal.h are not linked. top_gate is also a test of the RTL
-simulator, so make test keeps it in step with the harness.
+simulator, so make test keeps it in step with the harness. We chose Verilator because the
+harness is C++.
 
 top_gate powers up and configures the engine, imports an ML-KEM-512 dk made by the
 reference model into slot 0 and runs one DECAPS of a ciphertext that the model
 encapsulated to that key. Each job status written to memory must read OK, and the K
-written to memory must equal the K of the model.
-
-We chose Verilator because the harness is C++. Icarus Verilog would have needed the
-harness rewritten in Verilog or bound through VPI, so it was not tried for this test.
-
-The netlist is flattened first because Verilator did not get through it as 399,434
-instances of the platform's Verilog cell models. That build was still elaborating after
-30 minutes (1,805 s wall, about 10 minutes of CPU, 4.0 GB), and again after 17 minutes
-with behavioural models of the two sequential cells in place of the UDP tables. The flat
-netlist of the same design has 977,772 generic cells (471,219 AND, 244,769 OR, 212,826 NOT
-and 48,902 flops) besides the ten clock gates and 46 macros. Verilator writes about 147 MB
-of C++ for it in about ten minutes. The rest of the build is the C++ compile, for which
-two settings matter:
-
-* Verilator groups the files into as many units as there are build jobs unless told
-  otherwise, which gave two units of over 70 MB each.
-* At -O1 the compile of the single files took 2,205 s and top_gate ran in 28 s. At -O0
-  the compile took 734 s and top_gate ran in 56 s, so the target compiles at -O0.
-
-Results of make gate-top. Times are wall-clock times on a shared machine with a load of
-18 to 35 on its 8 cores, so they can differ by a factor of two between runs.
-
-=======================  ======================  ======================  ======================
-Figure                   Commit 69e68cb          Commit 8546086          Earlier netlist
-=======================  ======================  ======================  ======================
-Cells of the netlist     389,212                 402,207                 399,434
-Generic cells            946,641                 981,302                 977,772
-Flatten (Yosys)          196 s, 5.0 GB           355 s, 5.1 GB           346 s, 5.0 GB
-Build (Verilator, C++)   809 s, 5.0 GB           957 s, 5.2 GB           about 600 s and 734 s
-Run of top_gate          6.0 s, 27 MB            13.4 s, 28 MB           55.6 s, 28 MB
-Checks                   694, all passed         694, all passed         694, all passed
-K against the model      equal                   equal                   equal
-Cycles                   13,786, of which 9,953  13,786, of which 9,953  13,786, of which 9,953
-                         from the DECAPS         from the DECAPS         from the DECAPS
-                         doorbell to the         doorbell to the         doorbell to the
-                         interrupt               interrupt               interrupt
-=======================  ======================  ======================  ======================
-
-The netlist of commit 69e68cb is the one of the dhk_top row of the synthesis table, and
-make gate-top found its synthesis up to date. Its flat form has 450,438 AND, 237,451 OR,
-209,781 NOT and 48,915 flop cells besides the ten clock gates and the 46 macros. make
-gate-top took 17 minutes from start to verdict with a peak of 5.0 GB: 3 in Yosys, and
-807 s in Verilator, of which 69 s went to elaboration, 339 s to conversion and 371 s to
-the C++ compile. top_gate then ran in 6 s.
-
-The netlist of commit 8546086 was passed with GATE_TOP_NETLIST. Its flat form has 467,101
-AND, 243,578 OR, 221,656 NOT and 48,911 flop cells, and make gate-top took 22 minutes on
-it: 6 in Yosys, 9 in Verilator (130 s of elaboration and 356 s of conversion among them)
-and 7 in the C++ compile. The netlist of make synth before it had 396,713 cells and
-passed top_gate with the same checks and cycle counts. Its sources predate the keyslot
-stop, the busy cycle of the K unmask, the key policy of dhk_keyslot, the order of an abort
-and a soft reset in dhk_host, the packed residue buffers of dhk_rng, the ring request
-change of dhk_dma and the share domains of dhk_mkeccak.
-
-The earlier netlist is older still, from sources before the lane gadgets were gated. Its
-build ran in two parts, Verilator in about ten minutes and then the compile at -O0 in
-734 s. With the random seed 7 in place of the listed seed, top_gate passed on it as well. An
-earlier run of top_gate on the RTL model of those sources (BUILD/top/model linked with
-main.cpp and top_gate.cpp alone) gave the same 694 checks and the same cycle counts.
-top_gate was not run on the RTL model of the current sources.
-
-We confirmed that the test fails on a wrong netlist. In a copy of the earlier netlist the
-AO21x1 cell that drives o_axi_wdata[5] was replaced by an AOI21x1, which inverts that bit
-of every word the engine writes. make gate-top GATE_TOP_NETLIST=<copy> built it in
-1,308 s (5.2 GB) after a 397 s flatten, and top_gate failed 3 of its 694 checks: the
-status of the IMPORT and of the DECAPS read back unknown, and K differed from the model.
+written to memory must equal the K of the model. A netlist copy in which the cell that
+drives o_axi_wdata[5] is inverted fails 3 of the 694 checks (both statuses read back
+unknown, and K differs from the model).
 
 Netlist check
 -------------
 
-make netlist-check DESIGN=<top> runs syn/netlist_check.tcl in Yosys on the netlist of
+make netlist-check DESIGN=<block> runs syn/netlist_check.tcl in Yosys on the netlist of
 make synth, or on the netlist that CHECK_NETLIST names. If there is none, it synthesizes
 the block with Yosys alone (no ABC, gadgets kept) and checks that. Yosys splits all ports
 and nets to single bits, finds the shares, random bits, gadgets and unmask points, and
 writes them as name lists beside a JSON copy of the netlist. syn/netlist_cones.py then
 traces checks A, B and C on that copy. Each cone is one breadth-first pass over the cells,
-and it stops at every gadget instance and at the share gates of the unmask points. We
-moved the tracing out of Yosys because a select expression (%co* or %ci*) walks the whole
-module once a level, and check C on dhk_top had not finished after 45 minutes that way.
+and it stops at every gadget instance and at the share gates of the unmask points. The
+tracing runs outside Yosys because a select expression (%co* or %ci*) walks the whole
+module once a level, which is far too slow for check C on dhk_top.
 
 Shares are defined from the ports of the top module. A port of type bit_sh_t,
 coef_sh_t, lane_sh_t, word32_sh_t, word64_sh_t or key_sh_t carries share i in slice i of
@@ -448,28 +394,28 @@ the check errs on the side of reporting a path. It does not prove the following:
 * anything about shares that a unit builds from public data outside a gadget, because
   only ports and gadget outputs are share sources.
 
-We injected three faults into a copy of the dhk_keyslot netlist and one into dhk_poly to
-confirm that each check can fail. A random bit wired to two pins of the z refresh
-gadget failed check A on both bits involved. An output share 0 bit driven from share 1
-of the secret refresh failed check B, and a gate that took both shares failed checks B
-and C. A share-1 register wired into a share-0 bank RAM of dhk_poly failed checks B and
-C through the RAM.
+Each check fails on a netlist copy with a fault aimed at it. In copies of dhk_keyslot, a
+random bit wired to two pins of the z refresh gadget fails check A, an output share 0 bit
+driven from share 1 of the secret refresh fails check B, and a gate that takes both shares
+fails checks B and C. In dhk_poly, a share-1 register wired into a share-0 bank RAM fails
+checks B and C through the RAM. The copies of dhk_top are given with the results.
 
 Results
 -------
 
-Synthesis (make synth DESIGN=<top>). Setup slack is at the slow corner (WC) and hold
-slack at the fast corner (BC), both before placement, with ideal clocks and no wire load.
-Each figure comes from the sources of its own run. The rows of dhk_top, dhk_keyslot,
-dhk_seq and dhk_xof were synthesized on the sources of commit 69e68cb with the current
-SDC. The rows of dhk_rng and its four parts ran after the keystream steering of dhk_rng,
-on the sources that the text below the table gives. The other unit rows ran on the
-sources of commit 8546086, whose SDC timed the ports against a virtual clock that carried
-120 ps of latency, as did clk. The sources of those units have changed since in comments
-at most. The rows of dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are
-older and on the SDC before that. Before placement every clock is ideal, and all three
-versions of the SDC, the current one with its register reference pin included, give the
-same port and register timing.
+Synthesis results
+~~~~~~~~~~~~~~~~~
+
+make synth DESIGN=<block>. Setup slack is at the slow corner (WC) and hold slack at the
+fast corner (BC), both before placement, with ideal clocks and no wire load. The rows of
+dhk_top, dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit 69e68cb. The rows
+of dhk_rng and dhk_rng_consumer are from the sources after the keystream steering of
+dhk_rng, and those of dhk_trivium, dhk_rng_residue and dhk_rng_cbd from the sources of the
+module split, whose files have changed since in comments only. The other unit rows are
+from commit 8546086, and their sources have changed since in comments at most. The rows of
+dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are older. The rows from
+commit 8546086 and older ran on an earlier SDC, which before placement, with every clock
+ideal, gives the same port and register timing as the current one.
 
 ==================  =======  ==========  ===========  ==========  ================================
 Block               Cells    Area (um2)  Setup WNS    Hold WNS    Worst setup path
@@ -508,66 +454,15 @@ dhk_decode          11,619   2,057       1,253.3      30.2        i_cmd_valid in
                                                                   register
 ==================  =======  ==========  ===========  ==========  ================================
 
-dhk_rng alone passes make synth with +112.9 ps at WC. Before the steering change it
-failed with -250.4 ps on 1,711 endpoints (TNS -269,169 ps), all on paths from i_alloc,
-which the port budget gives 1,500 ps. They ended in the residue buffer (1,135 endpoints)
-and in the Trivium state of both instances (-173.5 and -123.4 ps, 288 endpoints each),
-through the adder chain of the offsets and chains of up to 13 buffers that synthesis
-built to fan the chunk offset and the block counts out. The residue chunks are now
-steered from the consumer flags and the block counts are read from a table of the draw
-flags (see the unit notes), so no cycle moved. The worst path still starts at i_alloc
-(the dhk_pams flag) and ends in the residue buffer, and the worst Trivium path has
-579.4 ps. make synth printed these figures on the current sources and took 26 minutes
-on a machine with a load of about 25, with a peak of 0.8 GB.
-
-The three units whose sources changed after commit 8546086 ran again on commit 69e68cb,
-one after another beside the dhk_top synthesis and two layouts (make synth with
-ORFS_CORES=1). They took 153 s (dhk_keyslot), 111 s (dhk_seq) and 204 s (dhk_xof) with a
-peak of at most 0.5 GB, and each printed SYNTH REPORT PASS.
-
-* dhk_keyslot now has 33,077 cells against 33,396. Its worst path starts at the dry flag
-  i_res_dry that the dry-draw handling added, and ends in the output register of the
-  dhk_ref_arith refresh of the secret pass with +91.5 ps, where the worst path before was
-  i_res with +306.2 ps. The port budget lets the flag arrive at 1,000 ps, but in dhk_top
-  it comes from the register underflow_r of dhk_rng, and the worst path of u_keyslot
-  there starts at the refresh step instead (table below). The gadget check found one
-  dhk_ref_arith, one dhk_keyslot_ref_bool and six dhk_share_gate in both views.
-* dhk_seq, with the residue draw windows in its microcode, has 4,632 cells against 4,564
-  and holds 485 registers. Its worst path is still the feedthrough from i_dma_status to
-  o_job_done, now with +18.0 ps of the 500 ps that a path from port to port gets
-  (+56.7 ps before).
-* dhk_xof, with the XOF limit flag, has 26,141 cells against 26,943. Its worst path is
-  unchanged, with +1,081.9 ps against +1,090.5 ps before.
-
-The four parts of dhk_rng were synthesized with FILELIST=dhk_rng. dhk_rng_consumer ran
-on the current sources. dhk_trivium, dhk_rng_residue and dhk_rng_cbd ran on the sources
-of the module split, and their files have not changed since (the package has gained
-declarations that they do not use). No input path of a part fails. The worst input paths
-are i_blocks into the Trivium state (+1,042.0 ps), i_pop into the residue buffer
-(+627.5 ps), i_draw into the CBD buffer (+528.8 ps) and i_load into the consumer
-registers (+1,186.2 ps). Each part sees its inputs at the port budget, and the adder
-chain and the buffer chains of the old failing paths lay in the glue in front of the
-parts, so those paths did not fail in any part. Before the steering
-change, dhk_rng_consumer took 45,716 cells with shifters on its four offsets (then ports
-of the module), with +878.4 ps from i_offset_keyslot.
-
 The whole engine meets 400 MHz before placement with no negative setup path, so no
 pipeline stage was added for it. It holds 48,961 registers, every one reached by the
 clock, and 46 macros (26 fakeregfile_64x64, 18 fakeram7_256x32, one fakeram7_2048x39 and
 one fakeram_256x128). Its setup TNS is zero, its hold WNS at the slow corner is 33.8 ps,
-and its setup WNS at the fast corner is 1,124.0 ps. make synth printed all of these
-figures itself on the sources of commit 69e68cb. It took 38 minutes with ORFS_CORES=2 on
-a shared machine with a load of 8 to 25 on 8 cores and two layouts beside it, 35 of them
-in Yosys, with a peak of 2.2 GB. The gadget check passed with 281 dhk_hpc2_and, one
-dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12 dhk_share_gate
-instances in both views, and all nine share gates of the three unmask points in the
-netlist.
-
-On commit 8546086 the engine took 402,207 cells, 70,388 um2 and 48,957 registers, with
-+339.6 ps on the same Trivium path. The worst path of dhk_rng alone (+112.9 ps) starts
-at i_alloc, which the port budget places at 1,000 ps, and inside dhk_top no path of u_rng
-has less than 538.7 ps. The run on commit 8546086 took 36 minutes, and an earlier
-synthesis of older sources, at a higher load, 118 minutes.
+and its setup WNS at the fast corner is 1,124.0 ps. The gadget check passed with 281
+dhk_hpc2_and, one dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12
+dhk_share_gate instances in both views, and all nine share gates of the three unmask
+points in the netlist. make synth of dhk_top took 38 minutes with ORFS_CORES=2 and a peak
+of 2.2 GB.
 
 Worst setup slack of each unit inside dhk_top at the slow corner:
 
@@ -596,21 +491,33 @@ Two output ports and the scan-enable pins of the ten clock gates are unconstrain
 o_axi_bready and o_axi_rready follow i_rst_n, whose paths the synthesis timing cuts, and
 the scan enables are tied off.
 
-The worst hold slack at the fast corner of dhk_top (1.6 ps) and of dhk_xof (1.8 ps) is on
-the address pins of the fakeregfile macros in the XOF output buffer, which need 50 ps of
-hold. The negative hold slack of dhk_poly_engine is on the read address of its bank RAMs,
-which comes straight from an input port in that build. In dhk_poly the address comes from
-a register of the controller and holds with 4.2 ps. Hold is repaired in layout.
+The worst hold slack at the fast corner of dhk_top and of dhk_xof is on the address pins
+of the fakeregfile macros in the XOF output buffer, which need 50 ps of hold. The negative
+hold slack of dhk_poly_engine is on the read address of its bank RAMs, which comes straight
+from an input port in that build. In dhk_poly the address comes from a register of the
+controller. Hold is repaired in layout.
 
-dhk_mkeccak and dhk_mkeccak_share were synthesized by make synth on the sources with the share split,
-dhk_mkeccak_share with FILELIST=dhk_mkeccak. dhk_mkeccak holds 12,284 registers, every
-one reached by the clock. Its gadget check found 200 dhk_hpc2_and and three
-dhk_share_gate in both views and the three share gates of the rho unmask point in the
-netlist. Inside the block the worst path is i_pub_valid into the state of share 0
-(1,128.6 ps). Its first synthesis took 37 minutes on a machine with a load of about 30.
-The run on commit 8546086 gave the same figures in 5.4 minutes with a peak of 0.7 GB.
+Notes on the unit rows:
 
-Netlist check (make netlist-check DESIGN=<top>):
+* dhk_rng alone has its worst path from i_alloc (the dhk_pams flag), which the port budget
+  places at 1,000 ps, into the residue buffer. The worst input paths of the parts are i_blocks
+  into the Trivium state (+1,042.0 ps), i_pop into the residue buffer (+627.5 ps), i_draw
+  into the CBD buffer (+528.8 ps) and i_load into the consumer registers.
+* dhk_keyslot has its worst path from the dry flag i_res_dry, which the port budget lets
+  arrive at 1,000 ps. In dhk_top the flag comes from the register underflow_r of dhk_rng,
+  and the worst path of u_keyslot starts at the refresh step. The gadget check found one
+  dhk_ref_arith, one dhk_keyslot_ref_bool and six dhk_share_gate in both views.
+* dhk_seq holds 485 registers. Its worst path is the feedthrough from i_dma_status to
+  o_job_done, which gets 500 ps as a path from port to port.
+* dhk_mkeccak holds 12,284 registers, every one reached by the clock. Its gadget check
+  found 200 dhk_hpc2_and and three dhk_share_gate in both views, and the three share gates
+  of the rho unmask point in the netlist. Inside the block the worst path is i_pub_valid
+  into the state of share 0 (1,128.6 ps).
+
+Netlist check results
+~~~~~~~~~~~~~~~~~~~~~
+
+make netlist-check DESIGN=<block>.
 
 ================  ================  ============  =======  ============  ==========================
 Block             Netlist           Random bits   Gadgets  Unmask gates  Result
@@ -629,54 +536,37 @@ dhk_host          make synth        0             0        0             fail, n
 dhk_dma           make synth        0             0        0             fail, nothing to check
 ================  ================  ============  =======  ============  ==========================
 
-The dhk_top row is the netlist of the make synth run in the synthesis table above, from
-the sources of commit 69e68cb (make netlist-check DESIGN=dhk_top). All four checks passed
-on it. Its 1,159 random bits are the consumer
-registers of u_rng, and each is driven by one register inside u_rng and reaches one pin
-of one gadget. Checks B and C traced 768 output share bits and the outputs of the 289
-gadgets, with 124,351 to 125,106 cells in the input cone of each output share and 58,545
-to 59,105 cells in the forward cone of each share. Share 2 has 361 source bits against
-397 for shares 0 and 1, because the first multiply of each of the three B2A converters
-in dhk_cbd has a two-share output. The elaborated RTL and the netlist both hold 281
-dhk_hpc2_and, one dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12
-dhk_share_gate instances. The whole check took 124 s with a peak of 3.5 GB. On the
-netlist of commit 8546086 it gave the same verdicts and counts, with 131,941 to 132,688
-cells in the input cones, in 302 s.
+Every row ran on the netlist of the block's row in the synthesis table, so the rows of
+dhk_top, dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit 69e68cb and the
+others from commit 8546086.
 
-dhk_pams passed with 117 random bits on i_rand, 768 output share bits on o_key and 563
-source bits in each share (i_coef, i_key_prime, i_key_bar and the 39 gadget outputs).
+On dhk_top all four checks pass. Its 1,159 random bits are the consumer registers of
+u_rng, and each is driven by one register inside u_rng and reaches one pin of one gadget.
+Checks B and C traced 768 output share bits and the outputs of the 289 gadgets, with
+124,351 to 125,106 cells in the input cone of each output share and 58,545 to 59,105
+cells in the forward cone of each share. Share 2 has 361 source bits against 397 for
+shares 0 and 1, because the first multiply of each of the three B2A converters in dhk_cbd
+has a two-share output. The elaborated RTL and the netlist both hold 281 dhk_hpc2_and, one
+dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12 dhk_share_gate
+instances. The check took 124 s with a peak of 3.5 GB, and on the units between 6 s
+(dhk_seq) and 80 s (dhk_mkeccak) with a peak of at most 0.9 GB.
 
-dhk_rng, dhk_xof, dhk_seq, dhk_host and dhk_dma fail, as they should, because no check
-has anything to look at:
+In the units, dhk_pams passed with 117 random bits on i_rand, 768 output share bits on
+o_key and 563 source bits in each share (i_coef, i_key_prime, i_key_bar and the 39 gadget
+outputs). dhk_keyslot passed with 900 output share bits and 344 source bits in each share,
+and dhk_mkeccak with 1,728 output share bits and 456 source bits in each share. dhk_poly
+has no random input, so check A has nothing to check and fails. Checks B, C and D pass on
+it, with 36 output share bits and 24 source bits in each share.
 
-* dhk_xof works on public data only. It has no shared port, no random input and no
-  gadget, so checks A to D all have an empty set.
-* dhk_seq and dhk_host carry control and descriptors, and dhk_dma carries public data and
-  the unmasked K (i_key). None of the three has a shared port, a random input or a
-  gadget, so checks A to D all have an empty set as well.
-* dhk_rng makes the random bits rather than consuming them, so check A has no random
-  input. Its consumer registers are checked as random sources in dhk_top instead. Its
-  outputs o_seed and o_seed_second carry three shares each (1,536 output share bits), but
-  the unit has no shared input and no gadget, so check B has no source of another share
-  to look for and check C has no source at all. Check D finds no gadget and no share gate
-  in either view. The seed shares are all taken from i_es_data, one group after another,
-  so their separation is a matter of schedule (each group goes straight into registers of
-  its own share), which a structural check cannot show. In the RTL every seed share
-  register is written from i_es_data.
+dhk_rng, dhk_xof, dhk_seq, dhk_host and dhk_dma fail, as they should, because none has a
+shared input port, a random input or a gadget, so checks A to D all have an empty set.
+dhk_rng makes the random bits rather than consuming them, and its consumer registers are
+checked as random sources in dhk_top instead. Its seed outputs carry three shares each
+(1,536 output share bits), all taken from i_es_data one group after another, so their
+separation is a matter of schedule, which a structural check cannot show.
 
-dhk_poly has no random input, so check A has nothing to check and fails. Checks B, C and
-D passed on it, with 36 output share bits and 24 source bits in each share.
-
-Every unit row was run on the netlist of make synth of the unit's row in the synthesis
-table, so the rows of dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit
-69e68cb and the others from commit 8546086. On these netlists the check took between 6 s
-(dhk_seq) and 80 s (dhk_mkeccak) with a peak of at most 0.9 GB (dhk_rng). dhk_keyslot
-passed with 900 output share bits and 344 source bits in each share, as on commit
-8546086, and dhk_mkeccak with 1,728 output share bits and 456 source bits in each share.
-
-We confirmed on four copies of an earlier dhk_top netlist that each check still fails,
-one fault a copy, written by syn/netlist_faults.py and checked with make netlist-check
-CHECK_NETLIST=<copy>:
+Each check fails on a copy of a dhk_top netlist with one fault, written by
+syn/netlist_faults.py and checked with make netlist-check CHECK_NETLIST=<copy>:
 
 =====  =================================================  ==============================================
 Check  Fault in the copy                                  Result
@@ -694,228 +584,156 @@ D      u_cbd.u_and_high removed                           D fails: 281 dhk_hpc2_
                                                           removed gadget, B and C pass
 =====  =================================================  ==============================================
 
-Layout (make pnr DESIGN=<block>). The figures of the finished layout come from
-syn/pnr_check.tcl on the final database with extracted parasitics. The stage figures are
-the flow's own metrics.
+Layout results
+~~~~~~~~~~~~~~
 
-dhk_host passed make pnr with the shared configuration and the SDC of its time, which
-timed the ports from the ideal clock edge (the reference pin came later). No flow setting
-was changed for it. The block is pin-limited rather than cell-limited, because 763
-ports sit on the edge of a die of 56.7 um by 56.7 um. The whole run took 32 minutes on two
-cores, 24 of them in detailed routing.
+make pnr DESIGN=<block>. The figures come from syn/pnr_check.tcl on the final database
+with extracted parasitics. Every row also has a minimum and a maximum delay on every port
+bit, no unconstrained endpoint and zero setup and hold TNS at both corners. The dhk_rng
+parts ran with FILELIST=dhk_rng and dhk_poly_engine with FILELIST=dhk_poly. Run times are
+wall times, and the cores used are given with them.
 
-==================================  ===============  ===============
-Figure (make pnr DESIGN=dhk_host)   Target           Result
-==================================  ===============  ===============
-Unrouted nets                       0                0
-Router DRC violations               0                0
-Setup WNS at WC                     not negative     199.7 ps
-Hold WNS at WC                      not negative     47.9 ps
-Setup WNS at BC                     not negative     373.8 ps
-Hold WNS at BC                      not negative     21.1 ps
-Setup and hold TNS, both corners    0                0
-Port bits without min or max delay  0                0 of 762
-Unconstrained endpoints             0                0
-Instances without fill cells                         10,502
-Utilization                                          44.7 %
-==================================  ===============  ===============
+.. list-table::
+   :header-rows: 1
+   :widths: 15 14 9 7 7 12 11 7 5 13
 
-=============  ===========  ===========  ================  ===============
-Stage          Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
-=============  ===========  ===========  ================  ===============
-Floorplan      8,856        40.3 %       269.6             25.0
-Placement      9,170        40.2 %       257.5             42.6
-Clock tree     10,502       44.7 %       177.9             0.1
-Global route                             139.8             13.4
-Final          10,502       44.7 %       199.7             21.1
-=============  ===========  ===========  ================  ===============
+   * - block
+     - sources, SDC
+     - instances
+     - util.
+     - die (um)
+     - setup WNS WC, BC (ps)
+     - hold WNS WC, BC (ps)
+     - unrouted nets
+     - DRC
+     - run time, peak memory
+   * - dhk_host
+     - older sources, earlier SDC
+     - 10,502
+     - 44.7 %
+     - 56.7
+     - 199.7, 373.8
+     - 47.9, 21.1
+     - 0
+     - 0
+     - 32 min on 2 cores
+   * - dhk_seq
+     - older sources, earlier SDC
+     - 5,186
+     - 43.4 %
+     - 39.8
+     - 23.1, 281.2
+     - 14.6, 13.1
+     - 0
+     - 0
+     - about 2 h on 3 cores
+   * - dhk_pams
+     - a07c194 or later, current SDC
+     - 20,786
+     - 43.3 %
+     - 86.4
+     - 333.7, 976.6
+     - 34.4, 17.0
+     - 0
+     - 0
+     - 79 min on 3 cores, 7.5 GB
+   * - dhk_decode
+     - a07c194 or later, current SDC
+     - 13,257
+     - 43.2 %
+     - 71.7
+     - 776.3, 1,127.4
+     - 37.2, 22.5
+     - 0
+     - 0
+     - 59 min on 3 cores, 5.1 GB
+   * - dhk_trivium
+     - bf36540, current SDC
+     - 10,861
+     - 41.3 %
+     - about 60
+     - 165.4, 891.6
+     - 45.3, 32.8
+     - 0
+     - 0
+     - 78 min on 4 cores, 5.2 GB
+   * - dhk_rng_consumer
+     - bf36540, current SDC
+     - 7,026
+     - 47.0 %
+     - 45
+     - 667.3, 1,118.3
+     - 82.6, 47.1
+     - 0
+     - 0
+     - 33 min on 4 cores, 3.3 GB
+   * - dhk_rng_residue
+     - bf36540, current SDC
+     - 13,566
+     - 39.4 %
+     - 66
+     - 77.7, 287.0
+     - 43.7, 32.9
+     - 0
+     - 0
+     - 88 min on 4 cores, 5.2 GB
+   * - dhk_poly_engine
+     - 71ad0fd, current SDC
+     - 18,253
+     - 40.7 %
+     - about 100
+     - 181.3, 887.8
+     - 40.7, 8.2
+     - 0
+     - 0
+     - 98 min on 4 cores, of which about 25 min stopped, 7.1 GB
+   * - dhk_cbd
+     - f7465c0, current SDC
+     - 21,831
+     - 41.1 %
+     - about 86
+     - 139.8, 859.9
+     - 38.5, 24.1
+     - 0
+     - 0
+     - 67 min on 4 cores, of which about 25 min stopped, 7.6 GB
 
-Clock tree synthesis inserted 1,178 hold buffers. The detailed router started from 2,272
-violations and reached zero in its fifth iteration (260, 127, 2, then 0). The worst setup
-path at WC runs from the retire pointer to o_dma_clk_en, and the worst hold path at BC
-from i_desc into an entry of the job queue. The antenna check after routing reported no
-violation.
+Instances are counted without fill cells, and every die is square. "Older sources" are
+sources from before the record take of dhk_host and before the link of the CBD and lane
+draw windows in the microcode of dhk_seq. The earlier SDC timed the ports from the ideal
+clock edge. The files of the dhk_rng parts and of dhk_poly_engine have changed since their
+commits in comments only, and so have those of dhk_pams and dhk_decode since a07c194.
+dhk_cbd_pkg has gained the CBD_CLEAR code since f7465c0.
 
-dhk_seq passed make pnr with the same configuration and the same earlier SDC. Its 486 registers and the
-microcode table sit on a die of 39.8 um by 39.8 um. The run used the sources from before
-the CBD and lane draw windows got their links, which cleared 22 barrier bits of the
-microcode table and added assertions only, so the layout of the current table has not
-been run. The run took two hours on three cores
-of a heavily loaded machine, most of it in detailed routing.
+Worst setup path at WC of each layout:
 
-==================================  ===============  ===============
-Figure (make pnr DESIGN=dhk_seq)    Target           Result
-==================================  ===============  ===============
-Unrouted nets                       0                0
-Router DRC violations               0                0
-Setup WNS at WC                     not negative     23.1 ps
-Hold WNS at WC                      not negative     14.6 ps
-Setup WNS at BC                     not negative     281.2 ps
-Hold WNS at BC                      not negative     13.1 ps
-Setup and hold TNS, both corners    0                0
-Port bits without min or max delay  0                0 of 353
-Unconstrained endpoints             0                0
-Instances without fill cells                         5,186
-Utilization                                          43.4 %
-==================================  ===============  ===============
+================  ==========================================================================
+Block             Worst setup path at WC
+================  ==========================================================================
+dhk_host          retire pointer to o_dma_clk_en
+dhk_seq           i_dma_status through the stop decision to o_job_done (feedthrough), at
+                  1,477 ps against the 1,500 ps that the output budget leaves
+dhk_pams          i_code into the interval bound products of the lane (u_lane.prod_lo_r)
+dhk_decode        i_rst_n through the reset buffer tree into the message register
+dhk_trivium       state into o_stream
+dhk_rng_consumer  i_load into the dhk_pams register
+dhk_rng_residue   i_pop through the dry test to o_underflow (feedthrough)
+dhk_poly_engine   i_ctl into the pre-stage register of a butterfly (u_bf0.pre_a_r)
+dhk_cbd           i_res_underflow into the refresh of the second B2A multiply
+================  ==========================================================================
 
-=============  ===========  ===========  ================  ===============
-Stage          Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
-=============  ===========  ===========  ================  ===============
-Floorplan      4,527        40.4 %       0.6               24.4
-Placement      4,642        39.9 %       33.5              13.1
-Clock tree     5,184        43.3 %       7.6               0.1
-Final          5,186        43.4 %       23.1              13.1
-=============  ===========  ===========  ================  ===============
+On the current SDC only dhk_poly_engine needed hold buffers in clock tree synthesis (45).
+dhk_host and dhk_seq, on the earlier SDC, took 1,178 and 488. The worst hold path of
+dhk_host at BC runs from i_desc into an entry of the job queue, and its antenna check
+after routing reported no violation. dhk_host (763 ports) and dhk_rng_consumer (1,682
+port bits on 1,820 pin slots of its edge) are limited by their pins rather than their
+cells.
 
-Clock tree synthesis inserted 488 hold buffers. The detailed router started from 2,035
-violations and reached zero in its fifth iteration (437, 344, 33, then 0). The worst setup
-path at WC is a feedthrough from i_dma_status through the stop decision to o_job_done,
-which arrives at 1,477 ps against the 1,500 ps that the output budget leaves. The path is
-combinational from port to port, so it gets half of the cycle under the port budgets.
+Gate-level reset results
+~~~~~~~~~~~~~~~~~~~~~~~~
 
-dhk_poly has 53,335 cells, past the 40,000 at which layout runs unit by unit, so we lay
-out one of its three identical share engines with its eight bank RAMs (make pnr
-DESIGN=dhk_poly_engine FILELIST=dhk_poly). Its layout passed on the current sources and is
-in the table of the reference-pin SDC below. Its die is about 100 um square. Hold was
-negative until global placement (-17.8 ps after floorplan), and clock tree synthesis
-inserted 45 hold buffers, against 2,329 in an earlier run on the SDC that timed the ports
-from the ideal edge. The detailed router went from 4,145 violations to 404, 261, 4 and 0.
-The worst setup path at WC runs from i_ctl into the pre-stage register of a butterfly
-(u_bf0.pre_a_r).
-
-dhk_dma reached detailed routing on the sources from before the scrub of its buffer,
-with +95.3 ps of setup and +29.5 ps of hold slack after global routing and 294 router
-violations left after three iterations when that run was stopped. The scrub changed
-dhk_dma, so its next layout runs on the current sources.
-
-dhk_rng was once laid out whole, on sources from before its residue buffers became packed
-arrays, although its 103,735 cells are past 40,000. Timing repair in the floorplan stage
-ended at -27.0 ps at WC on the paths from i_alloc that the synthesis results describe,
-and the run was stopped in global placement. The unit is now laid out by its parts (see
-the layout plan), and the keystream steering removed those paths.
-
-dhk_mkeccak has 87,013 cells, also past 40,000, so we lay out one of its three share
-domains (make pnr DESIGN=dhk_mkeccak_share FILELIST=dhk_mkeccak). The module holds the
-1,600-bit state of one share with its linear layer, chi write-back and PRF lane register,
-and its synthesis gave 20,515 cells and 2,647 um2 with 1,066 port bits. Every input
-feeds a register inside the module and every output comes from one, so no path runs from
-port to port. The round constant is a port (i_iota), which share 1 and 2 tie to zero in
-dhk_mkeccak, so the one layout stands for all three. The module holds data registers
-only and has no reset port, so the reset lines of the SDC find no i_rst_n, and STA warns
-about it (STA-0366, and STA-0471 for the cut path before placement) without any effect
-on the constraints. The 200 gadgets, the sequencer, the saved seed and the rho unmask
-point of dhk_mkeccak are not in this layout. The layout has not been run yet.
-
-The blocks below passed make pnr with the SDC that takes every port delay from the clock
-pin of a register (see the constraints). Only dhk_poly_engine needed hold buffers in
-clock tree synthesis (45). Every run ended with no unrouted net, no router DRC violation, no negative
-setup or hold TNS at either corner, a minimum and a maximum delay on every port bit and
-no unconstrained endpoint. dhk_pams and dhk_decode ran on three cores, and the dhk_rng
-parts (FILELIST=dhk_rng) and dhk_poly_engine (FILELIST=dhk_poly) on four, all on a loaded
-machine, so the run times are wall times that can differ by a factor of two. The runs of
-dhk_poly_engine and dhk_cbd include about 25 minutes in which they were stopped for CI
-runs.
-
-================  =========  ======  ================  ==============  =====  ============
-Block             Instances  Util.   Setup WNS (ps)    Hold WNS (ps)   Port   Run time,
-                                     WC, BC            WC, BC          bits   peak memory
-================  =========  ======  ================  ==============  =====  ============
-dhk_pams          20,786     43.3 %  333.7, 976.6      34.4, 17.0      2,478  79 min, 7.5 GB
-dhk_decode        13,257     43.2 %  776.3, 1,127.4    37.2, 22.5      927    59 min, 5.1 GB
-dhk_trivium       10,861     41.3 %  165.4, 891.6      45.3, 32.8      549    78 min, 5.2 GB
-dhk_rng_consumer  7,026      47.0 %  667.3, 1,118.3    82.6, 47.1      1,682  33 min, 3.3 GB
-dhk_rng_residue   13,566     39.4 %  77.7, 287.0       43.7, 32.9      94     88 min, 5.2 GB
-dhk_poly_engine   18,253     40.7 %  181.3, 887.8      40.7, 8.2       200    98 min, 7.1 GB
-dhk_cbd           21,831     41.1 %  139.8, 859.9      38.5, 24.1      470    67 min, 7.6 GB
-================  =========  ======  ================  ==============  =====  ============
-
-The instances are counted without fill cells. The dies are square: 86.4 um for dhk_pams,
-71.7 um for dhk_decode, about 60 um for dhk_trivium, 45 um for dhk_rng_consumer and 66 um
-for dhk_rng_residue. The three parts of dhk_rng ran on the sources of commit bf36540, and
-their files have changed since in comments only. dhk_poly_engine ran on commit 71ad0fd
-and dhk_cbd on commit f7465c0, and no file of either unit has changed since. dhk_cbd is
-about 86 um square. Its detailed router went from 4,998 violations to 521, 256, 4 and 0,
-and its worst setup path at WC runs from i_res_underflow into the refresh of the second
-B2A multiply, as in synthesis.
-
-================  ===========  ===========  ================  ===============
-Block, stage      Instances    Utilization  Setup WNS (ps)    Hold WNS (ps)
-================  ===========  ===========  ================  ===============
-dhk_pams
- floorplan        18,324       40.2 %       535.7             30.2
- placement        20,390       41.6 %       368.7             36.7
- clock tree       20,786       43.3 %       339.7             2.0
- global route                               291.4             12.1
- final            20,786       43.3 %       333.7             17.0
-dhk_decode
- floorplan        11,679       40.2 %       1,229.6           30.2
- placement        12,927       41.3 %       827.6             36.7
- clock tree       13,257       43.2 %       811.5             11.0
- global route                               749.6             17.0
- final            13,257       43.2 %       776.3             22.5
-dhk_trivium
- floorplan        10,103       40.1 %       509.3             32.1
- placement        10,821       40.9 %       223.0             45.1
- clock tree       10,861       41.3 %       217.9             31.6
- global route                               196.0             34.5
- final            10,861       41.3 %       165.4             32.8
-dhk_rng_consumer
- floorplan        5,415        40.3 %       1,186.2           30.5
- placement        6,926        45.4 %       666.3             44.0
- clock tree       7,026        47.0 %       651.9             46.2
- global route                               623.9             48.3
- final            7,026        47.0 %       667.3             47.1
-dhk_rng_residue
- floorplan        14,037       40.1 %       265.5             26.1
- placement        13,435       38.4 %       94.3              43.4
- clock tree       13,566       39.4 %       100.6             33.0
- global route                               62.5              35.3
- final            13,566       39.4 %       77.7              32.9
-dhk_poly_engine
- floorplan        17,888       40.4 %       442.5             -17.8
- placement        18,026       40.0 %       164.2             -2.2
- clock tree       18,253       40.7 %       173.5             0.2
- global route                               126.4             8.7
- final            18,253       40.7 %       181.3             8.2
-dhk_cbd
- floorplan        21,347       40.2 %       314.2             30.2
- placement        21,523       39.7 %       142.4             36.7
- clock tree       21,831       41.1 %       113.7             18.1
- global route                               70.3              22.7
- final            21,831       41.1 %       139.8             24.1
-================  ===========  ===========  ================  ===============
-
-The detailed router of dhk_pams went from 4,479 violations to 510, 266, 1 and 0, and that
-of dhk_decode from 2,269 to 141, 34 and 0. The worst setup path of dhk_pams at WC runs
-from i_code into the interval bound products of the lane (u_lane.prod_lo_r), and that of
-dhk_decode from i_rst_n through the reset buffer tree into the message register.
-
-The detailed router of dhk_trivium went from 3,734 violations to 926, 733, 9, 4, 4 and 0,
-that of dhk_rng_consumer from 1,347 to 214, 107 and 0, and that of dhk_rng_residue from
-5,426 to 1,501, 1,127, 67, 10, 9, 9 and 0. The worst setup path at WC of dhk_trivium runs
-from the state into o_stream, that of dhk_rng_consumer from i_load into the dhk_pams
-register, and that of dhk_rng_residue is the port-to-port path from i_pop into the dry
-test and o_underflow, which has half of the cycle under the port budgets. dhk_rng_consumer
-is limited by its pins, with 1,682 port bits on 1,820 pin slots of its edge.
-
-dhk_pams passed on its third attempt. The first two failed in clock tree synthesis on
-hold, on paths straight from input ports into registers: the first stage of the lane
-(u_lane.x_d1_r) and the fresh-bit registers of the lane gadgets (rand_r).
-
-* Attempt 1 timed the ports from the ideal clock edge, so each such input needed the
-  whole insertion delay of the tree in hold buffers. Repair found 1,343 endpoints (WNS
-  -218.5 ps), inserted 4,158 hold buffers, reached the buffer limit of the resizer
-  (RSZ-0060) at WNS -141.1 ps and stopped the flow.
-* Attempt 2 timed the ports against a virtual clock with a fixed latency of 120 ps. The
-  insertion delay at WC is well above that figure, so repair found 1,375 endpoints (WNS
-  -206.0 ps), inserted 4,160 buffers and stopped at WNS -128.6 ps on the same limit. A
-  fixed latency cannot follow the tree at both corners.
-* Attempt 3 took the port delays from a register clock pin, which follows the tree at
-  each corner, and passed.
-
-Gate-level reset (make gate-reset DESIGN=<block>). Known bits are known in all nine
-sampled cycles. Held bits are data bits that were unknown while their valid was low.
+make gate-reset DESIGN=<block>. Known bits are known in all nine sampled cycles. Held
+bits are data bits that were unknown while their valid was low.
 
 ================  ============  ================================  ==========================
 Block             Netlist       Output bits known                 Result
@@ -938,42 +756,52 @@ dhk_top           1_2_yosys.v   961 of 1,090 (37 outputs), 129    pass
                                 held
 ================  ============  ================================  ==========================
 
-Every unit row ran on the netlist of make synth in the same build as the unit's row in the
-synthesis table, so make gate-reset found the netlist up to date and did not synthesize
-again. The rows of dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit
-69e68cb and gave the same figures as on commit 8546086, from which the other unit rows
-are. These runs took between 4 s (dhk_seq) and 45 s (dhk_mkeccak) with a peak of at most
-1.0 GB (dhk_rng). In every block, every valid is known from the last reset cycle on, and
-so is every other output outside the pair table.
+Every row ran on the netlist of the block's row in the synthesis table, so the rows of
+dhk_top, dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit 69e68cb and the
+others from commit 8546086. In every block, every valid is known from the last reset cycle
+on, and so is every other output outside the pair table. The unit runs took between 4 s
+(dhk_seq) and 45 s (dhk_mkeccak) with a peak of at most 1.0 GB, and the dhk_top run 77 s
+with a peak of 4.1 GB.
 
-The held bits of dhk_host are o_job (121 bits) and the tag, slot and opcode fields of
-o_comp_req_data (22 bits), which are read from the job queue entries (queue_job_r). The
-entries have no reset, but o_job_valid and o_comp_req_valid are low, so the pair rule
-passes the block without a change to the RTL. The routed dhk_host netlist (6_final.v)
-was not run again under the pair rule.
+* The held bits of dhk_host are o_job (121 bits) and the tag, slot and opcode fields of
+  o_comp_req_data (22 bits), which are read from the job queue entries (queue_job_r). The
+  entries have no reset, but o_job_valid and o_comp_req_valid are low.
+* The held bits of dhk_mkeccak are o_key_low and o_key_high (768 bits each), which are
+  read straight from the Keccak state, and o_lane (192 bits). The state has no reset. Its
+  consumers in dhk_top take both keys in the o_done cycle only (dhk_top_key_take and
+  dhk_top_key_select), so the pair table names o_done as their valid, and o_done is known
+  low from the last reset cycle on.
+* The held bits of dhk_top are o_axi_wdata (128 bits) and o_axi_wlast, both unknown in all
+  nine cycles while o_axi_wvalid was low.
 
-The held bits of dhk_mkeccak are o_key_low and o_key_high (768 bits each), which are
-read straight from the Keccak state, and o_lane (192 bits). The state has no reset. Its
-consumers in dhk_top take both keys in the o_done cycle only (dhk_top_key_take and
-dhk_top_key_select), so the pair table names o_done as their valid, and o_done is known
-low from the last reset cycle on. With i_rst_n held high from the start
-(GATE_RESET_CYCLES=0) the same netlist fails on all ten outputs, o_key_low and o_key_high
-among them, because o_done is unknown too.
+Gate-level top test results
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The dhk_top row ran on the netlist of the synthesis table, from the sources of commit
-69e68cb (make gate-reset DESIGN=dhk_top). Every valid and every control output of dhk_top
-is known from the last reset cycle on. The held bits are o_axi_wdata (128 bits) and
-o_axi_wlast, both unknown in all nine cycles while o_axi_wvalid was low. The target took
-77 s with a peak of 4.1 GB. The netlist of commit 8546086 gave the same figures.
+make gate-top on the netlist of the dhk_top row of the synthesis table (commit 69e68cb):
+
+=======================  ========================================================================
+Figure                   Result
+=======================  ========================================================================
+Generic cells            946,641 (450,438 AND, 237,451 OR, 209,781 NOT, 48,915 flops) besides the
+                         ten clock gates and the 46 macros
+Flatten (Yosys)          196 s, 5.0 GB
+Build (Verilator, C++)   809 s, 5.0 GB (69 s elaboration, 339 s conversion, 371 s C++ compile)
+Run of top_gate          6.0 s, 27 MB
+Whole target             17 minutes, peak 5.0 GB
+Checks                   694, all passed
+K against the model      equal
+Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the interrupt
+=======================  ========================================================================
 
 Not run
 -------
 
 * A finished layout on the current sources of dhk_rng_cbd, dhk_dma, dhk_mkeccak_share,
-  dhk_xof and dhk_keyslot. dhk_mkeccak_share and dhk_rng_cbd were in layout when these
-  notes were written. dhk_host and dhk_seq were laid out only on older sources
-  and the earlier SDC, and both have changed since.
+  dhk_xof and dhk_keyslot. dhk_host and dhk_seq were laid out only on older sources and
+  the earlier SDC, and both have changed since.
 * make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
 * make gate-reset of the routed netlist of any block.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
   netlist.
+* top_gate built alone against the RTL model of the current sources (main.cpp and
+  top_gate.cpp linked without the other tests).
