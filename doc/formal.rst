@@ -26,10 +26,8 @@ paths (``../../rtl/...``) resolve, with each work directory under
 ``$(BUILD)/formal``. A task passes only when sby reports PASS, and a task listed in
 ``dv/known_issues.txt`` is reported without failing the run.
 
-Every task sets a ``timeout`` well above the run time it needs on an idle machine, and
-never less than 600 s. In CI the proofs share the cores with the tests and
-the mutant builds, and at a load of about three jobs a core the short proofs ran out of a
-time-out of a few times their run time, so the margin is wide. A time-out still counts as
+Every task sets a ``timeout`` well above its run time, and never less than 600 s, because
+in CI the proofs share the cores with the tests and the mutant builds. A time-out counts as
 a failure. The script starts the tasks in order of their time-outs, longest first. A task
 without one is stopped after 1,800 s, and a lemma after 300 s.
 
@@ -185,11 +183,10 @@ the stated number of cycles after reset.
        sequencer registers (see Engine miter)
      - bmc
      - 8 steps, 4 cycles
-     - pass, 331 s
+     - pass (see Engine miter)
 
 The make target of every row is ``make formal``. Each ``.sby`` runs all its tasks. The
-lane times are wall-clock on a shared eight-core machine, the longer figure with other
-jobs running.
+times are wall clock over several runs.
 
 Comparison lane
 ---------------
@@ -251,17 +248,14 @@ is never accepted, and Compress_d(x) is always below 2^d. dhk_decode drives o_bi
 o_bit_valid from the core outputs unchanged, and its ``decode`` task proves (a) and (b)
 on its own core with c and d tied to one.
 
-The lemmas are stated over integers because bit-vector solvers do not close them. A
-bit-vector form of the switching error alone ran out of its limit with both yices and
-bitwuzla, at 300 s with the floors written as divisions and at 150 s with quotient and
-remainder constraints. Over integers yices answers every lemma in well under a second.
-Before the lemmas were committed, each was checked to answer ``sat`` with a tightened
-bound, and four faults in a copy of dhk_lane_core (anchor offset, threshold offset, a
-share one cycle early, the upper bound off by one code) each failed the ``stages`` task.
+The lemmas are stated over integers, because neither yices nor bitwuzla closes a
+bit-vector form of the switching error. Each lemma answers ``sat`` with a tightened bound,
+and four faults in a copy of dhk_lane_core (anchor offset, threshold offset, a share one
+cycle early, the upper bound off by one code) each fail the ``stages`` task.
 
 The end-to-end property is kept as a long run outside ``make formal`` in
 ``dv/formal/long/lane_full.sby`` (define ``LANE_FULL``, tasks ``d1``, ``d4``, ``d5``,
-``d10``, ``d11`` and ``decode``). It did not finish within its 900 s limit and is not
+``d10``, ``d11`` and ``decode``). It is undecided within its 900 s limit and is not
 needed for the claim, which the four parts carry. It runs with
 ``dv/run_formal.sh build dv/formal/long/lane_full.sby``.
 
@@ -293,27 +287,20 @@ matching Verilator test.
 * RAM wrappers: addresses below DEPTH, and no read and write of the same address in one
   cycle on the two-port RAM.
 
-Abort findings
---------------
+Abort proofs
+------------
 
-The abort properties found two faults in dhk_host, both reproduced in simulation by
-``host_abort_sva`` and both fixed in the RTL:
+The abort properties of dhk_host are ``a_abort_not_run`` (a job offered from the cycle
+after an abort or FATAL takes effect is never accepted) and ``a_abort_record`` (every
+descriptor taken before the abort completes as ABORTED, across the wrap of the queue
+index). Both failed on the unit as first written, and ``host_abort_sva`` reproduced each
+failure in simulation.
 
-* ``a_abort_not_run``: a job offered in the cycle after an abort took effect was still
-  accepted, because acceptance had priority over dropping the offer. The offer now
-  falls in the first cycle of an abort or FATAL.
-* ``a_abort_record``: with the retire index at 6, descriptors in queue entries 0 to 3
-  were not marked ABORTED, because the distance to the retire entry was computed in the
-  count width and did not wrap. It is now held in the index width before the compare.
-
-``host_abort.sby`` task ``run`` passes on the fixed unit, and ``host_abort_sva`` passes.
-
-The ``wrap`` task proves both abort properties for every depth. ``abc pdr`` on
-``a_abort_record`` alone was undecided after 240 s. k-induction closes at depth 4 once the
-task keeps every assertion of the checker, because the induction step then assumes the
-queue invariants (``a_pointers``, ``a_dispatch``, ``a_abort_marked`` and the others) that
-the base case proves. ``a_abort_not_run`` needs one more invariant, ``a_offer_live``: an
-entry marked aborted is offered only while an abort is pending or active, which holds
+The ``wrap`` task proves both for every depth. k-induction closes at depth 4 because the
+task keeps every assertion of the checker, so the induction step assumes the queue
+invariants (``a_pointers``, ``a_dispatch``, ``a_abort_marked`` and the others) that the
+base case proves. ``a_abort_not_run`` needs one more invariant, ``a_offer_live``: an entry
+marked aborted is offered only while an abort is pending or active, which holds
 ``o_job_valid`` low. Without it, an offer that the sequencer never takes can sit for any
 number of cycles, and the induction fails at every depth.
 
@@ -379,9 +366,9 @@ miter assertions.
 ``top_miter.sby`` cuts every register of 16 bits or more in dhk_mkeccak, dhk_poly,
 dhk_rng, dhk_cbd, dhk_pams and dhk_decode, except the valid pipelines, to a free value in
 each step and in each copy. The cut model has every behaviour of the engine, so its pass
-carries over to the engine. A cut register that reaches control can show up as a
-failure, and the first cut, which also freed the valid pipeline of dhk_decode, failed in
-exactly that way. ``long/top_miter_full.sby`` runs the same miter on the whole engine.
+carries over to the engine. A cut register that reaches control shows up as a failure,
+which is why the valid pipelines are not cut. ``long/top_miter_full.sby`` runs the same
+miter on the whole engine.
 
 .. list-table::
    :header-rows: 1
@@ -401,10 +388,9 @@ exactly that way. ``long/top_miter_full.sby`` runs the same miter on the whole e
      - pass
      - 662 s
 
-The times are wall clock with the two runs side by side on a shared machine. Yices spends
-about 10 s on each of the first steps of the whole engine and four to five minutes on step
-7, which is why the whole-engine run is kept out of ``make formal``. With the cut, step 9
-was still open after ten minutes, so neither run reaches a fifth cycle within that time.
+Yices spends minutes on step 7 of the whole engine, so that run is kept out of ``make
+formal``, and with the cut step 9 is still open after ten minutes, so neither run reaches
+a fifth cycle.
 
 At this depth the engine is still in its reset sweep, and the host fetches no descriptor
 until the sweep ends, so no job, DMA load or unit command falls inside the bound. The runs
@@ -414,27 +400,42 @@ unbounded ``seq_miter`` proof, which covers the sequencer for equal unit events,
 zero cycle spread measured by ``top_decaps``. Neither shows that the unit events themselves
 are free of the data. The next section argues that step from a miter of each unit.
 
-Engine by composition
----------------------
+Unit miters
+-----------
 
-The engine miter stops inside the reset sweep, so we show the whole engine from smaller
-proofs. Each unit that takes secret or ciphertext data gets its own two-copy miter, and
-these join with the unbounded ``seq_miter`` through the wiring of dhk_top.
+Each unit that takes secret or ciphertext data gets its own two-copy miter in
+``dv/formal/dhk_<unit>_miter.sv``, run by ``<unit>_miter.sby``, and these join with the
+unbounded ``seq_miter`` through the wiring of dhk_top.
 
-A unit miter holds two copies of the unit. Reset, the command and every valid into the
-unit are shared. Every data input (coefficient shares, seeds, public words of the stream,
-message bits, keys, fresh bits and residues) is a free input in each copy. From the first
-cycle after the reset cycle, the wrapper asserts that the named outputs agree. There is no
-other assumption, and the unit assertions are left out (``SYNTHESIS``), so the result holds
-for any command sequence, legal or not, and for any data, including shares of q or more.
+A unit miter holds two copies of the whole unit. Reset, every command, valid, ready,
+enable and abort input and every other control input (ring addresses, AXI responses, the
+key-bus timeout and lock, the randomness allocation, the residue underflow flag of
+dhk_keyslot) are shared, so the copies see the same port timing. The flag may be shared
+because the dhk_rng miter gives both copies the same ``o_rng_underflow``. Every data input
+(coefficient shares, seeds, public words of the stream, message bits, keys, fresh bits and
+residues) is free in each copy, each RAM macro returns free read data in every cycle
+through its stub in ``dv/formal/stub``, and registers and flop stores without reset start
+from free values of their own. Reset is asserted in the first cycle. From the next cycle
+on, the wrapper asserts that the copies agree on the compared outputs. Data outputs are
+not compared, and a payload that travels with a valid (AXI address and length, WLAST, the
+key-bus tag) is compared while its valid is asserted, because the storage it comes from
+has no reset.
 
-Each wrapper also asserts that the control registers of the two copies agree. These are the
-registers in the cone of the compared outputs, and with them the property is inductive in
-one step. Yosys removes every register outside the cone of the assertions before the solver
-runs. In all four units that cone holds only the registers listed below, so no Keccak state,
-lane register, gadget or fresh bit enters the model, and dhk_mkeccak needs no cut. The
-round counter of dhk_mkeccak is one of its invariant registers, which is how the proof
-covers a 264-cycle permutation, and a J of 3,385 cycles, at depth 2.
+No command is held to the unit's rules, and the unit assertions are left out
+(``SYNTHESIS``), so the proofs cover any command sequence, legal or not, and any data,
+including shares of q or more. Each wrapper also asserts that the control registers of
+both copies are equal (``a_same_state``, or the invariant registers of the first table).
+These equalities are proved like the output assertions and make the property inductive,
+so every run is a k-induction proof that holds for every reachable state. The invariant
+registers are internal names, so a unit change that renames one makes its miter fail to
+elaborate, and the list must then be brought up to date.
+
+In dhk_cbd, dhk_mkeccak, dhk_decode and dhk_pams, Yosys removes every register outside the
+cone of the assertions before the solver runs, and that cone holds only the invariant
+registers below, so no Keccak state, lane register, gadget or fresh bit enters the model
+and dhk_mkeccak needs no cut. The round counter of dhk_mkeccak is one of its invariant
+registers, which is how the proof covers a 264-cycle permutation, and a J of 3,385 cycles,
+at depth 2. The flop bits are those of both copies after the cone reduction.
 
 .. list-table::
    :header-rows: 1
@@ -473,165 +474,16 @@ covers a 264-cycle permutation, and a J of 3,385 cycles, at depth 2.
      - 20
      - prove, 15 to 23 s
 
-All four run ``smtbmc yices`` in ``prove`` mode at depth 2 under ``make formal``, with a
-900 s limit in each ``.sby``. A pass is a k-induction proof, so it holds at every depth.
-The times are wall clock on the shared machine, the longer figure under heavier load, and
-are mostly elaboration. The solver takes under a second. The flop bits are those of both
-copies after the cone reduction. The invariant registers are internal names, so a unit
-change that renames one makes its miter fail to elaborate, and the list must then be
-brought up to date.
+All four run ``smtbmc yices`` in ``prove`` mode at depth 2, with a 900 s limit in each
+``.sby``. The times are wall clock and mostly elaboration, and the solver takes under a
+second.
 
-Without the invariants, ``abc pdr`` did not finish the dhk_cbd miter within 300 s. To
-check that the miters can fail, each was run on a copy of its unit with one control term
-made to depend on data. Each run ended undecided, with induction failing on the assertion
-given here, and none passed:
-
-* dhk_cbd, a message extraction that also needs ``i_bit[0]``: ``a_taken``, ``a_tokens``,
-* dhk_mkeccak, ``lane_valid_r`` set only for a nonzero lane 0 of share 0: ``a_lane_valid``,
-* dhk_decode, ``msg_valid_r`` set only with share 0 of the last bit: ``a_msg_valid``,
-* dhk_pams, ``key_valid_r`` set only while share 0 of ``match_r`` is clear: ``a_key_valid``.
-
-The same wrappers carry the equality assertions as concurrent SVA. Both forms of each
-assertion, and the reset of the first cycle under ``FORMAL``, come from the macros of
-``dv/formal/dhk_miter_rules.svh``. ``miter_sva`` drives all four from
-``dv/unit/miter_sva`` with legal commands and fresh random data in each copy every cycle,
-and checks every compared pair again from C++. Its run of 400,000 cycles
-finishes 313 samplings and 323 messages in dhk_cbd, 102 G, 115 J, 128 PRF and 126 CLEAR in
-dhk_mkeccak, 1,008 messages in dhk_decode and 1,071 selections in dhk_pams. No fault was
-run against the twin.
-
-The join
-~~~~~~~~
-
-dhk_top contains eleven units, the clock gates and fourteen glue modules. The glue sorts
-into four kinds.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 74
-
-   * - glue
-     - handshake outputs and what they depend on
-   * - dhk_top_dma_route, dhk_top_lane_feed (three), dhk_top_job_op
-     - Control only. Stream valids from the DMA destination, the dhk_dma valids, the
-       sequencer commands and ``poly_out_valid``, and the DECAPS flag from the job opcode.
-   * - dhk_top_word_split, dhk_top_keygen_words, dhk_top_ks_words, dhk_top_message_bits,
-       dhk_top_pub_feed, dhk_top_key_select
-     - Carry data, but every valid they drive is a function of commands, valids and their
-       own counters. No data bit reaches a valid.
-   * - dhk_top_key_hold, dhk_top_key_take, dhk_top_seed_mux, dhk_top_z_gather
-     - Data only. Their selects and clears come from commands and ``mk_done``, and they
-       drive no handshake.
-   * - dhk_top_hash_check
-     - ``o_valid`` is control, but ``o_equal`` compares the H(ek) words of an imported dk
-       with the hash from dhk_xof, so it depends on the key. It feeds the sequencer and
-       dhk_keyslot.
-
-The inline logic of dhk_top is of the first kind (``ks_coef_valid``,
-``ks_load_word_valid``, ``xof_word_valid``, ``decode_run``, ``pams_row``,
-``o_kb_valid``), apart from the data selects ``ks_coef``, ``ks_load_word``, ``xof_word``
-and ``pams_code``. The clock gates take their enables from the sequencer and dhk_host.
-
-The argument runs over cycles. Take two engines with the same reset and port timing and
-their own keys, ciphertexts and RAM contents, and suppose every handshake is equal in both
-up to cycle t. Then in cycle t:
-
-* the sequencer outputs, including ``o_unit_en``, are equal by ``seq_miter``, because its
-  job, control and event inputs are,
-* each unit sees the same gated clock, because its enable is equal, and while its gate is
-  shut it holds its state in both copies. The gates are open during reset, so every unit
-  sees the reset of its miter,
-* the valids into dhk_cbd, dhk_mkeccak, dhk_decode and dhk_pams come from sequencer
-  commands, ``mk_lane_valid``, ``poly_out_valid``, ``dma_mk_word_valid`` and glue of the
-  first two kinds, so they are equal, and the unit miters make the unit outputs equal,
-* the same holds for dhk_dma, dhk_keyslot, dhk_poly, dhk_xof and dhk_rng through their own
-  miters (see Unit miters). Between them they compare every output that dhk_top wires to a
-  handshake: the ``o_done``, ``o_status``, stream valids, ring handshakes and AXI valids of
-  dhk_dma, the stream valids, ``o_load_done``, ``o_key_done``, ``o_kb_valid``,
-  ``o_kb_timeout``, ``o_busy`` and slot state of dhk_keyslot, ``o_out_valid`` and
-  ``o_pub_valid`` of dhk_poly, ``o_coef_valid``, ``o_hash_valid`` and ``o_limit`` of
-  dhk_xof, and ``o_done``, ``o_es_ready``, ``o_es_failure``, ``o_rng_underflow`` and the
-  residue valids of dhk_rng,
-* dhk_host sees only port inputs, descriptors, which are software commands and equal, and
-  the outputs above, so its outputs are equal too.
-
-None of the four units here has a path from an input to a compared output inside one
-cycle, and dhk_top has no combinational loop, so the step can be taken in the order of the
-combinational paths within a cycle. By induction every handshake between units is then
-equal in every cycle, a function of the shared port inputs, the public data named below
-and the outputs that the unit miters show equal.
-
-Gaps
-~~~~
-
-* The H(ek) verdict of dhk_top_hash_check, the ek modulus verdict of dhk_dma
-  (``ST_EK_MODULUS``) and the XOF_LIMIT verdict of dhk_xof depend on key data. They enter
-  the argument as the named assumptions ``m_hash_public``, ``m_ek_modulus_public`` and
-  ``m_limit_public`` of the unit miters, and ``top_miter`` makes the first two as well.
-  Each is a verdict software is told. XOF_LIMIT is a function of the public rho and
-  happens with a chance below 2\ :sup:`-250`.
-* ``o_rng_underflow`` depends on how many chunks of the keystream fall below q, so on the
-  entropy (``m_accept_public``). With the same entropy in both engines it is equal. With
-  different entropy it can differ, with the chance below 2\ :sup:`-64` a job set by the
-  buffer sizing.
-* The dhk_dma miter holds memory to two rules (``m_read_answered``,
-  ``m_write_answered``). The engine takes them from the memory on its AXI4 port, and
-  ``top_miter`` does not hold its traffic to them.
-* dhk_host has no miter of its own. The step above relies on every register that reaches
-  its outputs being reset, as the house rules require. That is not proved, and
-  ``top_miter`` covers dhk_host for its first four cycles only.
-* The join is an argument on paper, made by reading dhk_top.sv and its glue. No proof
-  checks it, and a change to the wiring must be read again. The unit miters prove the
-  units as they are wired in the wrappers, not as instantiated in dhk_top.
-* The list of handshake outputs in the step above was checked against the compared
-  outputs of the Unit miters table at the time of writing. A unit change that adds a
-  handshake output must add it to its miter.
-
-Unit miters
------------
-
-Each of dhk_dma, dhk_keyslot, dhk_poly, dhk_xof and dhk_rng has a miter of its own in
-``dv/formal/dhk_<unit>_miter.sv``, run by ``<unit>_miter.sby``. The wrapper holds two copies
-of the whole unit. Every command, valid, ready, enable, abort and reset input is one input
-that both copies share, and so is every other control input (ring addresses, AXI responses,
-the key-bus timeout and lock, the randomness allocation, the residue underflow flag of
-dhk_keyslot), so the copies see the same port timing. The flag may be shared because the
-dhk_rng miter gives both copies the same ``o_rng_underflow``. Every data input is an input per
-copy, each RAM macro returns free read data in every cycle through its stub in
-``dv/formal/stub``, and registers and flop stores without reset start from free values of
-their own in each copy. Reset is asserted in the first cycle. From the next cycle on, the
-wrapper asserts that the copies agree on the outputs named in the table. Data outputs are
-not compared. A payload that travels with a valid (AXI address and length, WLAST, the
-key-bus tag) is compared while its valid is asserted, because the storage it comes from has
-no reset.
-
-No command is held to the unit's rules, so the proofs cover illegal command sequences as
-well. Each wrapper also asserts that the control registers of both copies are equal
-(``a_same_state``, listed register by register in the wrapper). These equalities are proved
-like the output assertions and make the property inductive, so every run is a k-induction
-proof at depth 4 and holds for every reachable state. The registers left out of
-``a_same_state`` are the datapath and the few control registers that the named assumptions
-allow to differ (the XOF accepted count, the DMA modulus flag).
-
-Where the specification lets public data decide a handshake, a named assumption makes only
-that outcome equal in both copies, and the data behind it stays free:
-
-* ``m_ek_modulus_public`` (dhk_dma): at the end of a stream, the ek modulus flag is the same
-  in both copies. EK_MODULUS is a verdict on the public ek that software is told.
-* ``m_hash_public`` (dhk_keyslot): with ``i_hash_valid``, ``i_hash_equal`` is the same in
-  both copies. HASH_MISMATCH is a verdict on the dk that software is told.
-* ``m_limit_public`` (dhk_xof): in the tail cycle of a SampleNTT, whether fewer than 256
-  values were accepted is the same in both copies. The accept pattern is decided by the
-  public rho, and XOF_LIMIT is reported to software.
-* ``m_accept_public`` (dhk_rng): the rejection pattern of the keystream chunks on both
-  residue paths is the same in both copies. The keystream is decided by entropy alone, never
-  by a key or ciphertext. The pattern sets the buffer levels and so ``o_rng_underflow``.
-
-dhk_dma also has two environment rules. Memory returns an R beat only for an issued read
-(``m_read_answered``) and a B response only for a write whose last W beat has gone
-(``m_write_answered``). Without them, a beat that finds its tracking FIFO empty takes its
-descriptor flag or record flag from FIFO storage that has no reset, and the copies part at
-step 2 of the base case.
+In dhk_dma, dhk_keyslot, dhk_poly, dhk_xof and dhk_rng the whole unit is in the model,
+datapath included, and no register is cut. The registers left out of ``a_same_state`` are
+the datapath and the few control registers that the named assumptions allow to differ
+(the XOF accepted count, the DMA modulus flag). In dhk_poly the controller takes no data
+input at all, so only the engines carry data. In the other units the data reaches control
+only through the outcomes that the named assumptions cover.
 
 .. list-table::
    :header-rows: 1
@@ -687,86 +539,156 @@ step 2 of the base case.
      - smtbmc yices, k-induction
      - pass, unbounded (depth 4), 51 to 98 s
 
-The make target of every row is ``make formal``. The times are wall clock on the shared
-eight-core machine with other jobs running, over two or three runs of each, and each
-``.sby`` stops at 900 s.
+The times are wall clock over two or three runs of each, and each ``.sby`` stops at 900 s.
 
-The whole unit is in every model, datapath included, and no register is cut. In dhk_poly
-the controller takes no data input at all, so only the engines carry data. In the other
-units the data reaches control only through the outcomes that the named assumptions cover.
+Where the specification lets public data decide a handshake, a named assumption makes only
+that outcome equal in both copies, and the data behind it stays free:
 
-Each assumption was checked to be needed by removing it from a copy of the run:
+* ``m_ek_modulus_public`` (dhk_dma): at the end of a stream, the ek modulus flag is the same
+  in both copies. EK_MODULUS is a verdict on the public ek that software is told.
+* ``m_hash_public`` (dhk_keyslot): with ``i_hash_valid``, ``i_hash_equal`` is the same in
+  both copies. HASH_MISMATCH is a verdict on the dk that software is told.
+* ``m_limit_public`` (dhk_xof): in the tail cycle of a SampleNTT, whether fewer than 256
+  values were accepted is the same in both copies. The accept pattern is decided by the
+  public rho, and XOF_LIMIT is reported to software. It happens with a chance below
+  2\ :sup:`-250`.
+* ``m_accept_public`` (dhk_rng): the rejection pattern of the keystream chunks on both
+  residue paths is the same in both copies. The keystream is decided by entropy alone, never
+  by a key or ciphertext. The pattern sets the buffer levels and so ``o_rng_underflow``.
+
+dhk_dma also has two environment rules. Memory returns an R beat only for an issued read
+(``m_read_answered``) and a B response only for a write whose last W beat has gone
+(``m_write_answered``). Without them, a beat that finds its tracking FIFO empty takes its
+descriptor flag or record flag from FIFO storage that has no reset, and the copies part at
+step 2 of the base case.
+
+Each assumption is needed. Without it, a copy of the run fails:
 
 * Without ``m_ek_modulus_public``, a 12-step ``bmc`` fails ``a_same_status`` at step 6. A
   STREAM in ``FMT_DECODE_CHECK`` reads a buffer word that holds a field of q or more in one
   copy only, and ``o_status`` is EK_MODULUS in that copy and OK in the other.
 * Without ``m_hash_public``, an 8-step ``bmc`` fails ``a_same_state`` at step 4, where an
-  IMPORT has taken a different hash verdict in each copy (``hash_ok_r``). The commit
-  check reads ``hash_ok_r``, so a COMMIT would then set ``o_slot_valid`` in one copy only.
+  IMPORT has taken a different hash verdict in each copy (``hash_ok_r``), so a COMMIT would
+  set ``o_slot_valid`` in one copy only.
 * Without ``m_limit_public``, the induction step fails on ``a_same_limit``. The base case
   cannot reach the end of a SampleNTT, which takes 262 cycles, so this is not a trace from
   reset.
 * Without ``m_accept_public``, and with the keystream cut to a free value in each copy, a
   ``bmc`` fails ``a_same_underflow`` at step 4. A draw right after reset accepts one chunk
-  into one buffer and none into the other, and the next draw, in the cycle of a RESEED
-  command, finds one buffer empty and leaves the underflow flag set in that copy only.
+  into one buffer and none into the other, and the next draw finds one buffer empty and
+  sets the underflow flag in that copy only.
 
-So ``o_rng_underflow`` depends on the entropy. This is the designed behaviour. The flag
-reports a dry residue buffer, which dhk_rng_pkg sizes to be less likely than 2^-64 in a job,
-and the entropy is independent of every key and ciphertext. A miter of the engine with its
-own entropy in each copy therefore needs the same assumption on the underflow outcome.
+So ``o_rng_underflow`` depends on the entropy, as designed. The flag reports a dry residue
+buffer, which dhk_rng_pkg sizes to be less likely than 2^-64 in a job, and the entropy is
+independent of every key and ciphertext. A miter of the engine with its own entropy in
+each copy therefore needs the same assumption on the underflow outcome.
 
-Two faults were planted in copies of the RTL to check that the miters see a data
-dependence where nothing assumes it away. A command valid of dhk_poly gated with one CBD
-share being zero failed ``a_same_busy`` at step 3, and an ``o_coef_valid`` of dhk_xof gated
-with a nonzero coefficient failed ``a_same_coef_valid`` at step 5.
+The miters see a data dependence where nothing assumes it away. Each fails, or ends
+undecided with induction failing on the assertion given, on a copy of its unit with one
+control term made to depend on data:
+
+* dhk_cbd, a message extraction that also needs ``i_bit[0]``: ``a_taken``, ``a_tokens``,
+* dhk_mkeccak, ``lane_valid_r`` set only for a nonzero lane 0 of share 0: ``a_lane_valid``,
+* dhk_decode, ``msg_valid_r`` set only with share 0 of the last bit: ``a_msg_valid``,
+* dhk_pams, ``key_valid_r`` set only while share 0 of ``match_r`` is clear: ``a_key_valid``,
+* dhk_poly, a command valid gated with one CBD share being zero: ``a_same_busy`` fails at
+  step 3,
+* dhk_xof, ``o_coef_valid`` gated with a nonzero coefficient: ``a_same_coef_valid`` fails
+  at step 5.
 
 The unit miters say nothing about the inputs that the engine gives each unit. That the
-shared inputs of a unit are equal in two engines is the job of the composition with the
-``seq_miter`` proof and the top-level wiring. As in the other proofs, the assertions inside
-the unit RTL are not part of the formal runs, because the units are read with
-``SYNTHESIS`` defined, but they run in the Verilator tests below.
+shared inputs of a unit are equal in two engines is the job of the join below.
 
-The compared outputs and the named assumptions also have concurrent SVA forms in the
-wrappers, which four Verilator tests drive with random legal commands and their own random
-data in each copy. The assertions, and the assumptions of dhk_rng and dhk_xof, take both
-forms from the macros of ``dv/formal/dhk_miter_rules.svh``. Each harness compares the
-handshake outputs of both copies itself and counts what it reached.
+The join
+~~~~~~~~
+
+dhk_top contains eleven units, the clock gates and fourteen glue modules. The glue sorts
+into four kinds.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 18 60
+   :widths: 26 74
 
-   * - test
-     - wrapper
-     - stimulus
-   * - ``dma_miter_sva``
-     - dhk_dma_miter
-     - LOAD, WRITE, STORE_K, STREAM, PACK and ABORT, ring requests, one in-order memory
-       with random stalls and rare error responses, own read data, keys, coefficients and
-       words per copy. Checked streams are at least 192 fields long, so that with random
-       data both copies flag a field of q or more and ``m_ek_modulus_public`` holds.
-   * - ``keyslot_miter_sva``
-     - dhk_keyslot_miter
-     - IMPORT with full dk streams and one hash verdict shared by both copies, OPEN,
-       COMMIT, DISCARD, ZEROIZE, every read, key-bus offers, aborts, stops in mid-stream
-       with the stream running on and a DISCARD after them, own dk data, residues,
-       refresh bits and keys per copy
-   * - ``poly_miter_sva``
-     - dhk_poly_miter
-     - every command after a CLEAR of each slot, every stream valid held high, own
-       canonical coefficients per copy
-   * - ``xof_miter_sva``
-     - dhk_xof_miter
-     - RHO, SAMPLE (with and without a drain), DRAIN and HASH of all three ek lengths,
-       own rho and ek words per copy
+   * - glue
+     - handshake outputs and what they depend on
+   * - dhk_top_dma_route, dhk_top_lane_feed (three), dhk_top_job_op
+     - Control only. Stream valids from the DMA destination, the dhk_dma valids, the
+       sequencer commands and ``poly_out_valid``, and the DECAPS flag from the job opcode.
+   * - dhk_top_word_split, dhk_top_keygen_words, dhk_top_ks_words, dhk_top_message_bits,
+       dhk_top_pub_feed, dhk_top_key_select
+     - Carry data, but every valid they drive is a function of commands, valids and their
+       own counters. No data bit reaches a valid.
+   * - dhk_top_key_hold, dhk_top_key_take, dhk_top_seed_mux, dhk_top_z_gather
+     - Data only. Their selects and clears come from commands and ``mk_done``, and they
+       drive no handshake.
+   * - dhk_top_hash_check
+     - ``o_valid`` is control, but ``o_equal`` compares the H(ek) words of an imported dk
+       with the hash from dhk_xof, so it depends on the key. It feeds the sequencer and
+       dhk_keyslot.
 
-dhk_rng has no simulation twin. With its own entropy in each copy the accept patterns
-differ within a few draws, so ``m_accept_public`` would fail in simulation, and with equal
-entropy the test would show nothing that the copies do not already share.
+The inline logic of dhk_top is of the first kind (``ks_coef_valid``,
+``ks_load_word_valid``, ``xof_word_valid``, ``decode_run``, ``pams_row``,
+``o_kb_valid``), apart from the data selects ``ks_coef``, ``ks_load_word``, ``xof_word``
+and ``pams_code``. The clock gates take their enables from the sequencer and dhk_host.
+
+The argument runs over cycles. Take two engines with the same reset and port timing and
+their own keys, ciphertexts and RAM contents, and suppose every handshake is equal in both
+up to cycle t. Then in cycle t:
+
+* the sequencer outputs, including ``o_unit_en``, are equal by ``seq_miter``, because its
+  job, control and event inputs are,
+* each unit sees the same gated clock, because its enable is equal, and while its gate is
+  shut it holds its state in both copies. The gates are open during reset, so every unit
+  sees the reset of its miter,
+* the valids into dhk_cbd, dhk_mkeccak, dhk_decode and dhk_pams come from sequencer
+  commands, ``mk_lane_valid``, ``poly_out_valid``, ``dma_mk_word_valid`` and glue of the
+  first two kinds, so they are equal, and the unit miters make the unit outputs equal,
+* the same holds for dhk_dma, dhk_keyslot, dhk_poly, dhk_xof and dhk_rng through their own
+  miters, whose compared outputs include every output that dhk_top wires to a handshake,
+* dhk_host sees only port inputs, descriptors, which are software commands and equal, and
+  the outputs above, so its outputs are equal too.
+
+None of the four units here has a path from an input to a compared output inside one
+cycle, and dhk_top has no combinational loop, so the step can be taken in the order of the
+combinational paths within a cycle. By induction every handshake between units is then
+equal in every cycle, a function of the shared port inputs, the public data named below
+and the outputs that the unit miters show equal.
+
+
+Gaps
+~~~~
+
+* The H(ek) verdict of dhk_top_hash_check, the ek modulus verdict of dhk_dma
+  (``ST_EK_MODULUS``) and the XOF_LIMIT verdict of dhk_xof depend on key data. They enter
+  the argument as the named assumptions ``m_hash_public``, ``m_ek_modulus_public`` and
+  ``m_limit_public``, and ``top_miter`` makes the first two as well.
+* ``o_rng_underflow`` depends on the entropy (``m_accept_public``). With the same entropy
+  in both engines it is equal, and with different entropy it can differ, with the chance
+  that the buffer sizing sets.
+* The dhk_dma miter holds memory to ``m_read_answered`` and ``m_write_answered``. The
+  engine takes them from the memory on its AXI4 port, and ``top_miter`` does not hold its
+  traffic to them.
+* dhk_host has no miter of its own. The step above relies on every register that reaches
+  its outputs being reset, as the house rules require. That is not proved, and
+  ``top_miter`` covers dhk_host for its first four cycles only.
+* The join is an argument on paper, made by reading dhk_top.sv and its glue. No proof
+  checks it, and a change to the wiring must be read again. The unit miters prove the
+  units as they are wired in the wrappers, not as instantiated in dhk_top.
+* The list of handshake outputs was checked against the compared outputs of the unit
+  miters by reading. A unit change that adds a handshake output must add it to its miter.
 
 Simulation twins
 ----------------
+
+Every checker and miter wrapper also holds its properties as concurrent SVA, and a
+Verilator test drives it with random legal stimulus from C++. The miter wrappers take both
+forms of each assertion, the assumptions of dhk_rng and dhk_xof, and the reset of the first
+cycle under ``FORMAL`` from the macros of ``dv/formal/dhk_miter_rules.svh``. Each miter
+harness gives each copy its own random data and compares the handshake outputs of both
+copies again from C++. dhk_rng has no twin of its miter, because with its own entropy in
+each copy the accept patterns differ within a few draws, so ``m_accept_public`` would
+fail, and with equal entropy the test would show nothing that the copies do not already
+share.
 
 .. list-table::
    :header-rows: 1
@@ -797,6 +719,36 @@ Simulation twins
    * - ``lib_sva``
      - dhk_sync_check, dhk_ram_check
      - random levels and RAM traffic, checked against a C++ memory
+   * - ``miter_sva``
+     - the dhk_cbd, dhk_mkeccak, dhk_decode and dhk_pams miters
+     - legal commands and fresh random data in each copy every cycle. A run of 400,000
+       cycles finishes 313 samplings and 323 messages in dhk_cbd, 102 G, 115 J, 128 PRF
+       and 126 CLEAR in dhk_mkeccak, 1,008 messages in dhk_decode and 1,071 selections in
+       dhk_pams.
+   * - ``dma_miter_sva``
+     - dhk_dma_miter
+     - LOAD, WRITE, STORE_K, STREAM, PACK and ABORT, ring requests, one in-order memory
+       with random stalls and rare error responses, own read data, keys, coefficients and
+       words per copy. Checked streams are at least 192 fields long, so that with random
+       data both copies flag a field of q or more and ``m_ek_modulus_public`` holds.
+   * - ``keyslot_miter_sva``
+     - dhk_keyslot_miter
+     - IMPORT with full dk streams and one hash verdict shared by both copies, OPEN,
+       COMMIT, DISCARD, ZEROIZE, every read, key-bus offers, aborts, stops in mid-stream
+       with the stream running on and a DISCARD after them, own dk data, residues,
+       refresh bits and keys per copy
+   * - ``poly_miter_sva``
+     - dhk_poly_miter
+     - every command after a CLEAR of each slot, every stream valid held high, own
+       canonical coefficients per copy
+   * - ``xof_miter_sva``
+     - dhk_xof_miter
+     - RHO, SAMPLE (with and without a drain), DRAIN and HASH of all three ek lengths,
+       own rho and ek words per copy
+
+No planted fault was run against ``miter_sva``. The assertions inside the unit RTL are
+not part of the formal runs, because the units are read with ``SYNTHESIS`` defined, but
+they run in these tests and in every unit and top-level test.
 
 What is not proved
 ------------------
@@ -806,9 +758,9 @@ What is not proved
   and the read and write limits rest on ``dma_sva``. STREAM and PACK are left out of the
   environment. The checker also holds induction invariants (``a_read_track``,
   ``a_write_track``, ``a_ring_track``, ``a_job_track``: model and unit hold the same
-  bursts, buffer beats owed equal feed words left). They hold in ``dma_sva``, but the
-  induction did not close within the time limit, and the bounded run removes them with
-  ``chformal`` to stay inside five minutes.
+  bursts, buffer beats owed equal feed words left). They hold in ``dma_sva``, but
+  induction over them does not close within the time-out, so the bounded run removes them
+  with ``chformal``.
 * The bound on zeroize covers one region once it has started. The time from a request to
   the start, which waits for busy stores, and the full sweep of five regions are not
   proved.
@@ -849,9 +801,9 @@ writes two file lists from the unit's own list, ``gold.f`` for the repository so
 
 Reset is an ordinary input. Registers start as X on the gold side, and an output is
 compared only where the gold value is defined, so a datapath register without reset is
-compared from its first write. As a check of the setup, the M24 configuration was run
-against a real fault in the same register (``cmd_accept ? 1'b1 : ...`` in the next-state
-expression), and eqy reported seven partitions not equivalent.
+compared from its first write. The M24 configuration run against a real fault in the same
+register (``cmd_accept ? 1'b1 : ...`` in the next-state expression) reports seven
+partitions not equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -874,9 +826,8 @@ expression), and eqy reported seven partitions not equivalent.
      - ``phase_r``
      - not proved, keeps its written waiver
 
-M17 and M18 are still waived, because their proofs do not fit the time of ``make
-mutants``. For dhk_mkeccak, with the three-share state in the design, eqy spends more than
-three minutes on partitioning alone and produces over 2,000 partitions. The M18
-configuration is kept in ``dv/mutants/equiv``. It splits dhk_xof into 160 partitions, many
-of which carry a copy of the Keccak round, and on a loaded machine the run was stopped
-after 15 minutes with 81 of them proved and none failed.
+M17 and M18 keep their written waivers, because their proofs do not fit the time of
+``make mutants``. For dhk_mkeccak, with the three-share state, eqy spends more than three
+minutes on partitioning alone and produces over 2,000 partitions. The M18 configuration is
+kept in ``dv/mutants/equiv``. It splits dhk_xof into 160 partitions, many of which carry a
+copy of the Keccak round, and does not finish in 15 minutes.
