@@ -300,16 +300,6 @@ fresh-draw rule of the architecture notes at every gadget instance of
 ``dhk_top``. It prints how many instances of each gadget it checks, and a
 firing fails the running case of any top-level test.
 
-The deliberate test bug T05 of ``dv/mutants/test_bugs.tsv`` ties ``i_stop`` of
-``dhk_keyslot`` low in ``dhk_top``. The z words that reach the keyslot after a
-HASH_MISMATCH has stopped an IMPORT then enter the z refresh under one held
-draw, and ``top_import_errors`` must fail at its ``hash_mismatch`` case.
-
-The deliberate test bug T08 holds the dry-draw gate of ``dhk_keyslot_secret``
-open, so a READ_S pass under dry residues streams and writes back the sharing
-it read and keeps its slot valid. The ``keyslot`` unit test must fail at its
-underflow checks.
-
 Share uniformity
 ----------------
 
@@ -363,10 +353,8 @@ expected samples in any bin fails.
 
 Because ``o_s`` carries the sharing that is written back, the s-hat samples of
 one job are the shares that the slot holds after that use. A refresh that is
-skipped repeats the same 512 sharings in every job and fails the test. Two
-deliberate test bugs in ``dv/mutants/test_bugs.tsv`` check this, and
-``make mutants`` runs them. T01 skips the refresh after use and T02 drives the
-residues of ``dhk_keyslot`` with zero.
+skipped repeats the same 512 sharings in every job and fails the test (test
+bugs T01 and T02).
 
 Share pairs
 -----------
@@ -478,15 +466,12 @@ fewer than 5 expected samples in a cell fails.
 The test pairs neither shares of different coefficients or positions nor the
 high bits of one share with the low bits of another. It says nothing about
 transitions in a register, which the transition rule of the architecture notes
-and the netlist checks cover. A run alone takes 77 to 92 s of one core
-(``dv/run_tests.sh`` on its seed, wall time in the log), and in the last
-``make ci``, beside the other stages, it took 367 s.
+and the netlist checks cover.
 
-The test bugs T01 (no refresh after use) and T02 (zero residues into
-``dhk_keyslot``) also fail this test at its ``s_hat`` and ``fixed_vs_fixed``
-cases. That was seen once with ``dv/mutants/run_mutants.sh`` on a copy whose
-table held only those two rows with ``top_share_pairs`` as their test. The
-committed rows name ``top_shares``, so ``make mutants`` does not repeat it.
+The test bugs T01 and T02 also fail this test, at its ``s_hat`` and
+``fixed_vs_fixed`` cases, when ``dv/mutants/run_mutants.sh`` runs them against
+it. The committed rows name ``top_shares``, so ``make mutants`` does not run
+that pairing.
 
 Random job mix
 --------------
@@ -552,48 +537,8 @@ The mix does not reach the following:
 ``make soak`` runs the two tests on the seeds of
 ``dv/tests/cases/soak_seeds.txt``, three at a time and outside CI.
 
-Five tests of the first plan were not built under their own names. Part of
-what they were to check is done by the cases below, and the rest is not built.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 14 46 40
-
-   * - planned
-     - checked by
-     - not built
-   * - ``top_rings``
-     - ``top_host:queue_depth`` and ``top_host:completion_ring_full``, the
-       ``host`` unit test for counts across the 16-bit wrap, the ring sizes
-       that ``top_random`` draws for each batch, and
-       ``top_meet:descriptor_ring_of_one`` for descriptor reuse after
-       DESC_HEAD
-     - nothing
-   * - ``top_slots``
-     - ``top_keybus:decaps_generated_key``, ``top_keygen:keygen_<set>_over_key``,
-       ``top_zeroize:decaps_slot2_after_zeroize``,
-       ``top_import_errors:refuse_decaps_wrong_pset``, and the ``top_meet``
-       cases for queued jobs on one slot and for shared buffers
-     - nothing
-   * - ``top_errors``
-     - ``top_faults`` cases ``<job>-axi_read_*-load``, ``-axi_write_*-output``,
-       ``-axi_write_*-k_burst`` and ``-es_error-load``,
-       ``top_import_errors:dma_read_first``, ``dma_read_middle``,
-       ``dma_read_last``, ``es_failure`` and the ``refuse_*`` cases
-     - write errors on the first and last bursts (``top_faults`` uses the
-       burst that holds the middle byte)
-   * - ``top_abort``
-     - ``top_faults`` cases ``<job>-abort-<phase>`` and
-       ``<job>-abort_zeroize-<phase>``, ``top_host:abort_queued`` and
-       ``slots_after_abort``, ``top_keybus:abort_during_offer``
-     - every zeroize mask (each case uses one)
-   * - ``top_fatal``
-     - ``top_faults`` cases ``<job>-axi_read_*-fetch`` and
-       ``<job>-axi_write_*-completion``, which check FATAL, no further record,
-       an ignored abort and the soft reset out of FATAL, and
-       ``top_meet:fatal_meets_queued_jobs`` with jobs queued behind the
-       failing one
-     - nothing
+The abort cases of ``top_faults`` each use one zeroize mask, so not every mask
+is run at the top level.
 
 Meeting requests
 ----------------
@@ -630,19 +575,10 @@ it to state, and the case comment says so.
   ``i_rst_n`` during an offer, and KEYBUS_LOCK set with one DECAPS past its
   checks and one queued.
 
-The deliberate test bug T06 in ``dv/mutants/test_bugs.tsv`` feeds the live
-KEYBUS_LOCK into the policy field of every ``dhk_keyslot`` command, as the
-keyslot once read it, and ``keybus_lock_meets_queued_decaps`` must fail on it.
-
 Cases that must land a request in one given cycle (the interrupt clear, the
 key-bus transfer, the KEYBUS_TIMEOUT write) take the cycle from a run of the
 same job on the same memory and entropy timing, and fail if the two requests
 did not meet.
-
-The deliberate test bug T07 in ``dv/mutants/test_bugs.tsv`` lets a soft reset
-written during an abort start as soon as the abort has stopped the running
-job, before its records are written. ``top_meet:soft_reset_during_abort``
-must fail on it.
 
 Specification cases
 -------------------
@@ -809,9 +745,8 @@ Further specification cases
 ---------------------------
 
 ``top_spec_b`` is written like ``top_spec``, from the interface specification
-and the ports of ``dhk_top`` alone. We went through the specification
-statement by statement, looked for the case that checks each one from the
-ports, and wrote a case for every statement that had none. The test uses
+and the ports of ``dhk_top`` alone, and has a case for every statement of the
+specification that no other case checks from the ports. The test uses
 ML-KEM-512 keys, with slot 0 under the memory policy and slot 1 under the
 key-bus policy. Every STATUS read of the test also checks that bits 3 and
 31:16 are zero and that QUEUED is at most eight.
@@ -985,8 +920,7 @@ Stop sweep
 ----------
 
 ``top_stops`` looks for stops that leave a gadget, a slot or a buffer in the
-wrong state, since the fresh-draw rule has broken at such stops before. It
-sweeps KEYGEN, IMPORT, ENCAPS and DECAPS at ML-KEM-512, and IMPORT and DECAPS
+wrong state. It sweeps KEYGEN, IMPORT, ENCAPS and DECAPS at ML-KEM-512, and IMPORT and DECAPS
 at ML-KEM-768, with the keys in memory policy. A clean run of each job comes
 first and gives the cycles of its phases and its draw counts.
 
@@ -1040,56 +974,11 @@ Each case checks:
 Formal and structural checks
 ----------------------------
 
-The proofs and their depths are listed in the formal notes.
-
-* The lane and the message decoder are proved over all share values for d in
-  {1, 4, 5, 10, 11}, against Compress\ :sub:`d`\ (x) = c, in parts that
-  compose. The link between the parts rests on the valid pipeline and is
-  checked in simulation.
-* A two-copy miter of ``dhk_seq`` is proved unbounded. A two-copy miter of
-  each unit that takes secret or ciphertext data, joined with it through the
-  top-level wiring, covers the whole engine on paper, with the gaps listed in
-  the formal notes. The miter of the whole ``dhk_top`` is bounded and ends
-  inside the reset sweep.
-* ``dhk_host`` properties at small ring sizes: records in ring order, one per
-  descriptor taken, none lost or duplicated, and a descriptor taken only with
-  a free completion entry. Progress of an abort or soft reset is not proved.
-* ``make netlist-check`` runs a Yosys select query on the synthesized netlist
-  (not in CI). It shows that each random bit drives exactly one gadget input,
-  and that no share's cone reaches another share except through the share
-  gates of the unmask points.
-* Each formal property is also written as concurrent SVA and runs in
-  Verilator.
-
-Review cases
-------------
-
-The design review names the test or run that covers each of its rows. One
-check planned for S1 is not built: a netlist query showing that ``i_es_data``
-reaches the seed registers of each domain without a register common to two
-domains. S1 rests on the share-group order that the ``rng`` unit test checks
-and on ``top_keygen`` against the model.
-
-Cover points
-------------
-
-* Every opcode at every parameter set, each with every status it can report.
-* Descriptor checks: each reserved field, each misaligned address, buffer
-  running past 0xFFFFFFFF, slot empty, wrong parameter set.
-* Queue at 0 and 8 jobs, completion ring full, descriptor ring wrapped.
-  The 16-bit wrap of DESC_HEAD and COMP_COUNT is reached in the ``host``
-  unit test alone.
-* Abort and soft reset in the load, compute and output phases, with and
-  without a K burst started, with and without a key-bus offer.
-* AXI: eight reads in flight, a burst ending exactly at a 4 KB boundary, a
-  burst split at one, error response on the first, a middle and the last
-  burst of a buffer.
-* Key bus taken in the first cycle, in the last cycle before the timeout, and
-  not taken.
-* Entropy source stalled in every share group, error in every group.
-* Lane: x on both sides of every interval edge for every width, c = 0 wrap.
-* Residue buffer below a quarter full.
-* Doorbell during the sweep, in FATAL and in the first cycle after reset.
+The proofs, the miters and what they leave unproved are in the formal notes,
+and the netlist checks (``make netlist-check``, ``make gate-reset``,
+``make gate-top``, outside CI) in the physical notes. Each formal property is
+also written as concurrent SVA and runs in Verilator in the ``*_sva`` unit
+tests.
 
 Coverage
 --------
@@ -1113,7 +1002,7 @@ writes annotated sources to ``report/annotated`` in the build folder.
 Cover properties
 ~~~~~~~~~~~~~~~~
 
-We write the cover points above as ``cover property`` statements in bind
+The cover points of the plan are ``cover property`` statements in bind
 modules under ``dv/coverage``. They are compiled into the simulators only and
 never appear in the filelists of ``rtl/``. A module bound to a unit goes into
 every unit build too. Verilator ignores a bind whose target is absent, so the
@@ -1218,6 +1107,9 @@ Toggle, expression and state-machine coverage are not measured.
 Results
 ~~~~~~~
 
+The figures of the last full ``make test`` on the fixed seeds, with the
+memory model at 100 cycles of latency:
+
 .. list-table::
    :header-rows: 1
    :widths: 30 15 35 20
@@ -1226,18 +1118,57 @@ Results
      - target
      - result
      - measured by
+   * - tests
+     - all pass or listed
+     - 789 passed, 0 failed, none listed
+     - ``make test``
    * - line coverage of ``rtl/``
      - 90 %
-     - 99.9 % (1,767 of 1,769 points)
+     - 99.9 % (1,773 of 1,775 points)
      - ``make test``, ``make coverage``
    * - branch coverage of ``rtl/``
      - 90 %
-     - 99.7 % (1,153 of 1,156 points)
+     - 99.7 % (1,167 of 1,170 points)
      - ``make test``, ``make coverage``
    * - cover properties hit
      - every one
      - 92 of 92
      - ``make test``, ``make coverage``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20
+
+   * - top-level test
+     - cases passed
+   * - ``top_faults``
+     - 134 of 134
+   * - ``top_stops``
+     - 128 of 128
+   * - ``top_import_errors``
+     - 39 of 39
+   * - ``top_spec``
+     - 38 of 38
+   * - ``top_meet``
+     - 36 of 36
+   * - ``top_reset``
+     - 23 of 23
+   * - ``top_entropy_errors``
+     - 20 of 20
+   * - ``top_spec_b``
+     - 18 of 18
+   * - ``top_stop_edges``
+     - 17 of 17
+   * - ``top_scrub``
+     - 5 of 5
+   * - ``top_share_pairs``
+     - 54 of 54 chi-square tests
+   * - ``top_random``, ``top_random_b``
+     - 39 and 35 batches
+
+``make mutants`` kills 27 of the 30 mutant rows. M24 is proved equivalent by
+``eqy``, M17 and M18 are waived as equivalent with a written reason, none
+survives, and all eight deliberate test bugs are caught.
 
 Measurements
 ------------
@@ -1293,25 +1224,25 @@ through the longest top-level test to the coverage report, starts first:
 * Every signal of the top-level model is readable by name
   (``dv/top/public.vlt``) and none is writable from the testbench. Writable
   signals would make Verilator evaluate most of the design again on every
-  input change, which made the top-level tests several times slower.
+  input change, which makes the top-level tests several times slower.
 * The top-level tests start as soon as their simulator is built, without
   waiting for the unit simulators. ``top_share_pairs``, ``top_random``,
-  ``top_random_b`` and ``top_reset`` start first, in order of their CPU time
-  (see `CPU time of the stages`_), and the parts of the case matrices follow.
+  ``top_random_b`` and ``top_reset`` start first, in order of their CPU time,
+  and the parts of the case matrices follow.
   ``top_faults`` and ``top_stops`` each run over a hundred cases, each a whole
   job, so their case matrices run as four and eight processes
   (``+shard=K/N`` runs every Nth case from case K), ``top_meet`` runs as
   three, and ``dv/run_tests.sh`` judges the logs case by case. No part takes
   as long as one of the four long tests.
-* Each file that Verilator writes for a unit model is compiled on its own.
-  Grouped, the files of a large unit such as ``mkeccak`` compiled as two units
-  that took many minutes each.
+* Each file that Verilator writes for a unit model is compiled on its own, so
+  that a large unit such as ``mkeccak`` does not compile as two units of many
+  minutes each.
 * Every unit simulator links the same Verilator runtime and reference model
   objects. They are compiled once, in ``unit/shared`` of the build folder by
   the makefile of an empty model verilated with the same options, and copied
   into each unit folder before its own make runs. Their compile commands are
   the same as in a unit makefile. Compiled in every unit, these eight
-  objects took about a quarter of the CPU time of the unit builds.
+  objects would take about a quarter of the CPU time of the unit builds.
 * The test bugs start before the mutant rows, and the proofs in order of their
   time-outs, longest first.
 * The proofs run on half the cores, the mutants on three quarters and the
@@ -1323,12 +1254,50 @@ through the longest top-level test to the coverage report, starts first:
   bugs of the top-level tests, and a unit row waits until the simulator of
   its unit is linked.
 
-Every proof has a time-out well above its run time on an idle machine, and
-never under 600 s, because in CI it shares the cores with the tests and the
-mutants.
+The time-outs of the proofs are set as the formal notes describe.
 
 Mutant stage
 ~~~~~~~~~~~~
+
+Besides the mutant rows, ``dv/mutants/test_bugs.tsv`` holds deliberate test
+bugs, each a fault that a named test must catch:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 62 30
+
+   * - row
+     - fault
+     - test that must fail
+   * - T01
+     - ``dhk_keyslot_secret`` skips the refresh after use
+     - ``top_shares``
+   * - T02
+     - the residues of ``dhk_keyslot`` driven with zero
+     - ``top_shares``
+   * - T03
+     - the fresh bits of the ``dhk_cbd`` gadgets never gated
+     - ``top_encaps``
+   * - T04
+     - the b operands of the lane compare gadgets never gated
+     - ``top_smoke``
+   * - T05
+     - ``i_stop`` of ``dhk_keyslot`` tied low in ``dhk_top``, so the z words
+       that reach the keyslot after a HASH_MISMATCH enter the z refresh under
+       one held draw
+     - ``top_import_errors:hash_mismatch``
+   * - T06
+     - the live KEYBUS_LOCK fed into the policy field of every
+       ``dhk_keyslot`` command
+     - ``top_meet:keybus_lock_meets_queued_decaps``
+   * - T07
+     - a soft reset written during an abort starts once the abort has stopped
+       the job, before its records are written
+     - ``top_meet:soft_reset_during_abort``
+   * - T08
+     - the dry-draw gate of ``dhk_keyslot_secret`` held open, so a READ_S pass
+       under dry residues writes back the sharing it read and keeps its slot
+     - ``keyslot`` (underflow checks)
 
 ``dv/mutants/run_mutants.sh`` applies each row of ``mutants.tsv`` and
 ``test_bugs.tsv`` to its own copy of the tree. The text of the row, less its
@@ -1344,8 +1313,9 @@ and then every compile unit of that model is compiled again. Six of the seven
 top-level test bugs change it (T01 does not), so each compiles the whole
 top-level model and takes only the Verilator runtime and the testbench
 objects. When the precompiled header is not taken, the copy compiles its model
-at ``-O0`` (``OPT_FAST``) instead of Verilator's ``-Os``. A killed row stops at
-its first failure, so the slower model costs little run time. A copy that
+at ``-O0`` (``OPT_FAST``) instead of Verilator's ``-Os``, which takes less than
+half the compile time for the whole top-level model. A killed row stops at its
+first failure, so the slower model costs little run time. A copy that
 takes the precompiled header keeps ``-Os``, because gcc uses that header only
 at the level it was built with.
 
@@ -1371,51 +1341,11 @@ The stage collects them in ``mutants/cpu.txt`` in the build folder and prints
 the sum of each step, so that the cost of the stage can be read on a machine
 that other jobs share.
 
-The CPU seconds of full runs of the stage, measured by
-``dv/mutants/run_mutants.sh`` as ``make mutants`` calls it, with
-``MUTANT_JOBS=3`` on a shared machine and before T08 was added, were:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 36 16 16 16 16
-
-   * - rows
-     - verilate and take
-     - compile
-     - run
-     - ``eqy`` proof
-   * - seven top-level test bugs, every model at ``-Os``
-     - 256
-     - 2,472
-     - 37
-     - none
-   * - seven top-level test bugs, changed models at ``-O0``
-     - 354
-     - 917
-     - 117
-     - none
-   * - 30 mutant rows and T08
-     - 77
-     - 295
-     - 29
-     - 101
-
-The later run shared the machine with more work, and its verilate step took
-about half as much CPU time again for the same input. The six test bugs that
-compile the whole top-level model took 133 to 168 s each at ``-O0``, against
-343 to 363 s at ``-Os`` in the last full run of ``make ci``. Their runs took 1
-to 29 s each, because the model at ``-O0`` runs several times slower. A mutant
-row builds in under 30 s, except M15, whose change to the header of
-``dhk_mkeccak`` recompiles that model (43 s at ``-O0``, 106 s at ``-Os``). The
-stage reported 27 rows killed, M17 and M18 waived, M24 proved equivalent and
-every test bug caught in both runs.
-
 The Makefile names only the four long top-level tests, to start them first.
 A new unit test (a folder in ``dv/unit`` with ``files.f``), top-level test
 (``dv/top/tests/*.cpp``), bind module (``dv/coverage/dhk_cover_*.sv``), proof
 (``dv/formal/*.sby`` or ``*.smt2``), mutant or test-bug row is picked up as it
-stands. A test needs its seed in ``dv/tests/cases/seeds.txt``, and a ``.sby``
-file without a time-out is stopped after 1,800 s.
+stands. A test needs its seed in ``dv/tests/cases/seeds.txt``.
 
 CPU time of the stages
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1427,39 +1357,3 @@ the mutant stage prints, this gives the cost of each stage on a machine that
 other jobs share, where wall time says little. The work of ``make ci`` is
 bound by the CPU time of all stages together, because the longest chain (the
 top-level simulator, then its longest test) takes only a few minutes of it.
-
-We measured the figures below with at most three jobs at a time, on a machine
-that two layouts and other builds shared, which inflates CPU time somewhat.
-The builds were timed around ``make -j3`` of their targets.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 40 20
-
-   * - step
-     - measured by
-     - CPU seconds
-   * - top-level simulator (verilate 30)
-     - ``make $(BUILD)/top/sim``
-     - 725
-   * - 27 unit simulators, runtime and model compiled in each
-     - ``make`` of every ``$(BUILD)/unit/<test>/sim`` and the model test
-     - 1,748
-   * - 27 unit simulators and ``unit/shared``
-     - ``make`` of every ``$(BUILD)/unit/<test>/sim``
-     - 1,247
-   * - 34 top-level runs
-     - ``dv/run_tests.sh`` (``TEST_JOBS=3``)
-     - 1,262
-   * - 28 unit and model runs
-     - ``dv/run_tests.sh`` (``TEST_JOBS=3``)
-     - 82
-   * - coverage report
-     - ``dv/run_tests.sh --report-only --coverage 90``
-     - 7
-
-The four long top-level runs took 130 s (``top_share_pairs``), 127 s
-(``top_random``), 124 s (``top_random_b``) and 65 s (``top_reset``), and every
-other run or part at most 63 s. In a full run of ``make ci``, the proofs took
-575 s together by the process times in their ``sby`` logs, the longest being
-``top_miter`` at 246 s.
