@@ -1,13 +1,12 @@
 Design review
 =============
 
-The architecture was reviewed against the requirements before any RTL was
-written, and the revised plan, the masking changes, the stop paths, the
-interface rules and the RTL of ``dhk_xof``, ``dhk_rng``, ``dhk_host`` and
-``dhk_dma`` were reviewed again later. Each row below is one failing case with
-its fix and the test or run that covers it. Points that were worked through and found sound (hash inputs, permutation counts,
-compression widths, the draw windows of every consumer of fresh bits) are not
-listed. A test that fails without its fix is marked "fails without the fix".
+Each row is one failing case that a review of the architecture, the masking
+schedule, the stop paths, the interface rules or the RTL found, with its
+severity, its fix and the test or run that covers it. Points that were worked
+through and found sound (hash inputs, permutation counts, compression widths,
+the draw windows of every consumer of fresh bits) are not listed. A test
+marked "fails without the fix" fails on the RTL before the fix.
 
 .. list-table::
    :header-rows: 1
