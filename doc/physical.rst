@@ -104,7 +104,8 @@ port of a part gets the budgets of a unit port.
   RAMs (make pnr DESIGN=dhk_poly_engine FILELIST=dhk_poly).
 * dhk_mkeccak is laid out by one of its three share domains (make pnr
   DESIGN=dhk_mkeccak_share FILELIST=dhk_mkeccak). The module holds the 1,600-bit state of
-  one share with its linear layer, chi write-back and PRF lane register. Every input feeds
+  one share with its linear layer, chi write-back and PRF lane register, behind 1,066 port
+  bits. Every input feeds
   a register inside it and every output comes from one, so no path runs from port to
   port. The round constant is a port (i_iota), which shares 1 and 2 tie to zero, so one
   layout stands for all three. The module has no reset port, so STA warns that the reset
@@ -278,7 +279,7 @@ The RAM macros are simulated with our models from rtl/macros. They drive all one
 read port outside a read, so an unknown read port after reset is not modelled.
 
 With i_rst_n held high from the start (GATE_RESET_CYCLES=0) the check fails dhk_seq on 29
-of its 31 outputs and dhk_dma on 16 of its 36. A netlist copy with a valid driven X fails
+of its 31 outputs, dhk_dma on 16 of its 36 and dhk_mkeccak on all ten. A netlist copy with a valid driven X fails
 on that valid and on every bit of its data (o_word_valid and o_word of dhk_dma, o_job_valid
 and the 121 bits of o_job of dhk_host).
 
