@@ -179,6 +179,11 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        and each error where it can arise (see `Stop sweep`_), with the record,
        memory, working state and slots checked, then the same job and an
        IMPORT on another slot against the model.
+   * - ``top_kstop``
+     - An abort and a soft reset in every cycle from 12 cycles before the K
+       burst of DECAPS and ENCAPS to the record burst, at every set, with K
+       whole or untouched as the first AWVALID of its burst decides (see
+       `K burst sweep`_).
    * - ``top_shares``
      - Chi-square test that each single share of s-hat, m', the CBD outputs
        and K is uniform for a fixed secret over many refreshes (see
@@ -1036,6 +1041,41 @@ Each case checks:
   the slot of KEYGEN, the slot of IMPORT, c and K of ENCAPS, K of DECAPS),
   and an IMPORT of another ML-KEM-512 key into slot 3, which must then hold
   the model's key.
+
+K burst sweep
+-------------
+
+``top_kstop`` checks the rule that a stop decides K by the first AWVALID of
+the K burst. A stop takes effect in the cycle T in which its CTRL write is
+accepted. The K burst may only start in T or earlier, and then writes K
+whole. Otherwise no beat of K is written. We sweep DECAPS and ENCAPS under
+the memory policy at all three sets, with an abort and with a soft reset.
+Each sweep posts two jobs with one doorbell, so the second is still queued
+at the stop.
+
+An unstopped run gives A and R, the cycles of the first AWVALID of the K
+burst and of the record burst of the first job, counted from the doorbell.
+Each stop then runs in a child process forked from the bench after the same
+doorbell, so every point starts from the same state and costs only the
+cycles after its fork. T goes from A - 12 to R, which covers the issue of
+DMA_STORE_K a few cycles before A, and each point is a case named by T
+relative to A (``decaps768_abort_A-5``). The memory model holds every ready
+high and answers 100 cycles after each burst, so the cycle counts repeat
+exactly. Every case checks:
+
+* both handshakes of the CTRL write in cycle T,
+* K in memory equal to the model's K when its burst started by T, and the
+  prefilled pattern with no K beat on the W channel otherwise, no c or K
+  burst of either job started after T, and every burst complete,
+* for an abort, the first record ABORTED, or OK when its burst started by
+  T, the second ABORTED, and IRQ_STATUS after each record,
+* for a soft reset, no record unless its burst started by T, STATUS.BUSY
+  low, the four ring counts at zero, and IRQ_STATUS.DONE only for that record,
+* c of an ENCAPS against the model, the entropy words taken, and the DECAPS
+  slot valid with the model's key and every other slot unchanged.
+
+The bench itself then runs both jobs to their records, which must repeat the
+unstopped run. The four parts took about 12 CPU seconds each.
 
 Formal and structural checks
 ----------------------------
