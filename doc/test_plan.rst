@@ -294,6 +294,9 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        registers, equal latency per program, the configuration through a
        soft reset and ``i_rst_n`` out of FATAL
        (see `Further specification cases`_).
+   * - ``top_unit_faults``
+     - A command dropped by a busy unit, a draw from an unseeded ``dhk_rng``
+       and the write rate under a ready W channel (see `Unit faults`_).
 
 Every top-level build binds ``dv/sva/dhk_draw_rule.sv``, which checks the
 fresh-draw rule of the architecture notes at every gadget instance of
@@ -939,10 +942,11 @@ Forced entropy errors
 An honest keystream never runs a residue buffer dry, and an honest rho gives
 SampleNTT its 256 values in five blocks, so ``top_entropy_errors`` forces
 signals to reach RNG_UNDERFLOW and XOF_LIMIT. The top-level simulator is a
-test build, and ``dv/top/forceable.vlt`` marks three signals forceable in it:
-the chunk buses ``stream_chunks`` and ``stream_cbd_chunks`` of ``dhk_rng`` and
-the candidate register ``cand_r`` of ``dhk_xof``. The same signals are forced
-by the ``rng_reject`` and ``xof_limit`` unit tests.
+test build, and ``dv/top/forceable.vlt`` marks three signals forceable in it
+for these errors: the chunk buses ``stream_chunks`` and ``stream_cbd_chunks`` of
+``dhk_rng`` and the candidate register ``cand_r`` of ``dhk_xof``. The same
+signals are forced by the ``rng_reject`` and ``xof_limit`` unit tests. Two
+unit inputs are forceable for `Unit faults`_.
 
 * RNG_UNDERFLOW. Every chunk bit is forced to one once the job has made 256
   times k CBD draws (counted from ``o_rand_alloc`` of ``dhk_seq``), so every
@@ -1036,6 +1040,39 @@ Each case checks:
   the slot of KEYGEN, the slot of IMPORT, c and K of ENCAPS, K of DECAPS),
   and an IMPORT of another ML-KEM-512 key into slot 3, which must then hold
   the model's key.
+
+Unit faults
+-----------
+
+``top_unit_faults`` checks the internal faults that put the engine in FATAL
+with STATUS.FAULT set, and the write rate of ``dhk_dma``. Two inputs are
+forceable for it, ``i_lane_valid`` of ``dhk_cbd`` and ``i_alloc`` of
+``dhk_rng``. The testbench reads the driven value of a forced signal by its
+name and the value the unit sees through its ``__VforceRd`` copy, and a case
+whose forced signal is missing from the build fails. Every case starts from
+``i_rst_n`` and the sweep.
+
+* ``cbd_slip`` imports a model ML-KEM-768 dk and posts a DECAPS with a second
+  DECAPS and a KEYGEN behind it. The 24th lane beat of the DECAPS is held low
+  over one edge, so ``dhk_cbd`` stays busy and drops the next command. The
+  case expects STATUS.FATAL, STATUS.FAULT and IRQ_STATUS.FATAL within 20,000
+  cycles, and for the next 3,000 cycles no record, no K, no ek and
+  STATUS.QUEUED at zero. A soft reset must then clear BUSY, FATAL and FAULT
+  and keep the slot valid, and a DECAPS on the slot and a KEYGEN after it
+  must match the model.
+* ``rng_unseeded`` forces one mkeccak draw on ``i_alloc`` for one cycle
+  after the sweep, with no job run. No ``o_rand_*`` register may change at
+  that edge, and over the next 16 cycles only a clear to zero is allowed.
+  FATAL and FAULT must follow, a soft reset must clear them, and a KEYGEN
+  must then give the model's ek.
+* ``rng_unseeded_es_error`` runs a clean KEYGEN, then a KEYGEN whose source
+  raises ``i_es_error`` after five reseed words (ES_FAILURE), and then
+  applies the same forced draw and the same checks.
+* ``write_rate`` holds WREADY high and answers every write at once, runs an
+  ML-KEM-1024 KEYGEN and an ML-KEM-1024 ENCAPS against the model, and
+  requires one W beat in every cycle from the first beat of each burst to
+  its last. Each burst with a gap fails the case with its address, its gap
+  cycles and the beat before the first gap.
 
 Formal and structural checks
 ----------------------------

@@ -17,22 +17,28 @@ namespace top {
 constexpr uint16_t XOF_FORCE = 0xC00;
 
 // FORCING
-// The top-level build marks the chunk buses of dhk_rng and the candidate register of dhk_xof
-// forceable (dv/top/forceable.vlt). Each is reached through its __VforceEn and __VforceVal pair.
+// The top-level build marks the chunk buses of dhk_rng, the candidate register of dhk_xof and two
+// unit inputs forceable (dv/top/forceable.vlt). Each is reached through its __VforceEn and
+// __VforceVal pair.
 class Forcing {
  public:
   explicit Forcing(const Signals& signals) {
     rng_scope = signals.outermost_scope({"i_alloc", "o_rand_mkeccak", "o_seed", "o_rng_underflow"});
     xof_scope = signals.outermost_scope({"o_coef_valid", "o_coef", "o_hash_valid", "o_limit"});
+    cbd_scope = signals.outermost_scope({"i_lane_valid", "i_lane", "i_bit_valid", "i_res_underflow", "o_coef"});
     chunks_en_ = signals.find(rng_scope, "stream_chunks__VforceEn");
     chunks_val_ = signals.find(rng_scope, "stream_chunks__VforceVal");
     cbd_en_ = signals.find(rng_scope, "stream_cbd_chunks__VforceEn");
     cbd_val_ = signals.find(rng_scope, "stream_cbd_chunks__VforceVal");
     cand_en_ = signals.find(xof_scope, "cand_r__VforceEn");
     cand_val_ = signals.find(xof_scope, "cand_r__VforceVal");
+    lane_valid_en_ = signals.find(cbd_scope, "i_lane_valid__VforceEn");
+    lane_valid_val_ = signals.find(cbd_scope, "i_lane_valid__VforceVal");
+    alloc_en_ = signals.find(rng_scope, "i_alloc__VforceEn");
+    alloc_val_ = signals.find(rng_scope, "i_alloc__VforceVal");
   }
 
-  std::string rng_scope, xof_scope;
+  std::string rng_scope, xof_scope, cbd_scope;
 
   bool found() const {
     return chunks_en_.found() && chunks_val_.found() && cbd_en_.found() && cbd_val_.found() && cand_en_.found() &&
@@ -48,9 +54,27 @@ class Forcing {
     for (const SignalRef* ref : {&cand_en_, &cand_val_}) fill(*ref, on, XOF_FORCE);
   }
 
+  bool inputs_found() const {
+    return lane_valid_en_.found() && lane_valid_val_.found() && alloc_en_.found() && alloc_val_.found();
+  }
+
+  // i_lane_valid of dhk_cbd reads low.
+  void drop_lane(bool on) {
+    set(lane_valid_en_, on ? 1 : 0);
+    set(lane_valid_val_, 0);
+  }
+
+  // i_alloc of dhk_rng reads `alloc`, a rand_alloc_t with the mkeccak field in bit 7.
+  void force_alloc(bool on, uint8_t alloc) {
+    set(alloc_en_, on ? 0xFF : 0);
+    set(alloc_val_, on ? alloc : 0);
+  }
+
   void release() {
     reject_chunks(false);
     raise_candidates(false);
+    drop_lane(false);
+    force_alloc(false, 0);
   }
 
  private:
@@ -64,7 +88,16 @@ class Forcing {
     }
   }
 
+  // Sets the low bits of a signal of at most eight bits.
+  static void set(const SignalRef& ref, uint8_t bits) {
+    if (!ref.found()) return;
+    uint8_t* data = const_cast<uint8_t*>(ref.data);
+    std::memset(data, 0, ref.bytes);
+    data[0] = uint8_t(bits & ((1u << ref.bits) - 1));
+  }
+
   SignalRef chunks_en_, chunks_val_, cbd_en_, cbd_val_, cand_en_, cand_val_;
+  SignalRef lane_valid_en_, lane_valid_val_, alloc_en_, alloc_val_;
 };
 
 // WORKING STATE

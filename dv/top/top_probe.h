@@ -60,6 +60,13 @@ class Signals {
         ref.bytes = size_t(var.entSize()) * elements;
         ref.bits = var.entBits();
         all_.push_back(ref);
+        // The name of a forceable signal reads its driven value, and the design reads __VforceRd
+        if (var.isForceable() && var.forceControlSignals()) {
+          const VerilatedVar& read = var.forceControlSignals()->forceReadSignal;
+          ref.name = var_entry.first + std::string("__VforceRd");
+          ref.data = static_cast<const uint8_t*>(read.datap());
+          forced_reads_.push_back(ref);
+        }
       }
     }
   }
@@ -106,8 +113,17 @@ class Signals {
     return SignalRef{};
   }
 
+  // The value the design reads from a forceable signal, forced or not.
+  SignalRef forced_read(const std::string& scope, const std::string& name) const {
+    for (const auto& ref : forced_reads_) {
+      if (ref.scope == scope && ref.name == name + "__VforceRd") return ref;
+    }
+    return SignalRef{};
+  }
+
  private:
   std::vector<SignalRef> all_;
+  std::vector<SignalRef> forced_reads_;
 };
 
 // Bits lsb to lsb + width - 1 of a signal, zero past its end.
