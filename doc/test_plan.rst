@@ -1068,11 +1068,11 @@ whose forced signal is missing from the build fails. Every case starts from
 * ``rng_unseeded_es_error`` runs a clean KEYGEN, then a KEYGEN whose source
   raises ``i_es_error`` after five reseed words (ES_FAILURE), and then
   applies the same forced draw and the same checks.
-* ``write_rate`` holds WREADY high and answers every write at once, runs an
-  ML-KEM-1024 KEYGEN and an ML-KEM-1024 ENCAPS against the model, and
-  requires one W beat in every cycle from the first beat of each burst to
-  its last. Each burst with a gap fails the case with its address, its gap
-  cycles and the beat before the first gap.
+* ``write_rate`` holds WREADY high and raises every write response once it
+  is due, runs an ML-KEM-1024 KEYGEN and an ML-KEM-1024 ENCAPS against the
+  model, and requires one W beat in every cycle from the first beat of each
+  burst to its last. Each burst with a gap fails the case with its address,
+  its gap cycles and the beat before the first gap.
 
 Formal and structural checks
 ----------------------------
