@@ -268,6 +268,28 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        and then searches every register (a name ending in ``_r``) and RAM word
        outside ``dhk_keyslot`` for each 32-bit piece of z at every byte offset.
        None may be found.
+
+       The ``dk<set>_<cause>_<phase>`` cases stop an IMPORT whose s-hat and z
+       repeat a four-byte mark each, with ek and H(ek) from the model. The
+       causes are a read error on the dk, an abort, a soft reset, FATAL from a
+       read error on the fetch of a queued descriptor and ``i_rst_n``, and the
+       phases are the load and the stream of s-hat (``load_s``, ``stream_s``)
+       and of H(ek) and z (``load_hz``, ``stream_hz``). The phases come from
+       the read addresses on the ports of an IMPORT of the same dk that ends
+       OK (``dk<set>_ok``). A load is hit in the middle of its s-hat beats or
+       at the last beat of H(ek) and z, and a stream in its middle. A read
+       error can only answer a read, so for a stream it goes on the last beat
+       of the part streamed next. The fetch of the queued descriptor is timed
+       by trial runs without the error, and in ``load_s`` it answers before
+       the first s-hat beat, because the s-hat bursts go out back to back.
+       HASH_MISMATCH arises only where H(ek) is compared, so it has the one
+       case ``dk<set>_hash_mismatch_stream_hz``. Every register and RAM outside
+       ``dhk_keyslot`` must hold no four bytes of either mark once the record
+       is written, once STATUS.BUSY falls after a soft reset, once STATUS.SWEEP
+       falls after ``i_rst_n``, and for FATAL once ``dhk_seq`` reports the
+       clear program done and again after the soft reset out of FATAL. Each
+       case also checks the record, the slot left empty and zero, and that the
+       same IMPORT then ends OK with the slot matching the dk.
    * - ``top_meet``
      - Requests that meet on one keyslot, buffer, ring entry, register or the
        key bus, each against the outcome the interface specification gives
