@@ -290,6 +290,22 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        clear program done and again after the soft reset out of FATAL. Each
        case also checks the record, the slot left empty and zero, and that the
        same IMPORT then ends OK with the slot matching the dk.
+   * - ``top_stop_bound``
+     - The abort bound of the interface specification, with the memory model
+       at 100 cycles and ready on every channel. For KEYGEN, ENCAPS and
+       DECAPS at each set the CTRL write is accepted in compute cycle Start - 2
+       of the longest stretch that the ``dhk_seq`` notes give, counted from the
+       first cycle of ``o_ring_hold``. The case checks that ``pc_r`` of
+       ``dhk_seq`` holds the opening step of the table in compute cycle
+       Start - 1, that the request reaches ``i_ctrl_valid`` in Start and that
+       the job stays in RUN until the next barrier is fetched. IMPORT has no
+       compute phase and the notes give no stretch for it, so its case aborts
+       a run from each step fetch of a clean IMPORT, one cycle before the fetch.
+       Every abort must end in one ABORTED record whose first AWVALID comes no
+       later than the bound, the larger of the fixed figure and the figure
+       plus L, after the cycle the CTRL write was accepted. No K may be written,
+       and the same job afterwards must match the model (ek and the slot for
+       KEYGEN, c and K for ENCAPS, K for DECAPS, the slot for IMPORT).
    * - ``top_meet``
      - Requests that meet on one keyslot, buffer, ring entry, register or the
        key bus, each against the outcome the interface specification gives
