@@ -9,7 +9,10 @@ module dhk_dma_check
     input  logic     i_cmd_valid,
     input  dma_cmd_t i_cmd,
     output logic     o_done,
+    output logic     o_busy,
+    output logic     o_fault,
     input  logic     i_ring_hold,
+    input  logic     i_stop,
     input  key_t     i_key,
 
     input  logic                   i_desc_req_valid,
@@ -47,7 +50,6 @@ module dhk_dma_check
   // UNIT UNDER TEST
   // ======================================================================
   status_e status;
-  logic busy;
   logic word_valid;
   word64_t word;
   logic coef_valid;
@@ -81,8 +83,10 @@ module dhk_dma_check
       .i_cmd           (i_cmd),
       .o_done          (o_done),
       .o_status        (status),
-      .o_busy          (busy),
+      .o_busy          (o_busy),
+      .o_fault         (o_fault),
       .i_ring_hold     (i_ring_hold),
+      .i_stop          (i_stop),
       .o_word_valid    (word_valid),
       .o_word          (word),
       .o_coef_valid    (coef_valid),
@@ -366,6 +370,7 @@ module dhk_dma_check
   logic p_desc_open;
   logic p_comp_open;
   logic p_done_expected;
+  logic p_key_before_stop;
 
   function automatic logic burst_ok(logic [AXI_ADDR_W-1:0] addr, logic [7:0] len, logic [2:0] size,
                                     logic [1:0] burst);
@@ -392,6 +397,8 @@ module dhk_dma_check
     p_desc_open = !o_desc_valid || desc_open_r != 0;
     p_comp_open = !o_comp_done || comp_open_r;
     p_done_expected = !o_done || cmd_open_r;
+    // A K address shown during a stop was already waiting before it
+    p_key_before_stop = !(o_axi_awvalid && u_dut.aw_source_r == 2'd2 && i_stop) || aw_stall_r;
   end
 
   // Strengthening for induction: the model and the unit hold the same bursts
@@ -517,8 +524,10 @@ module dhk_dma_check
             || store_open_r)
         && (!(u_dut.aw_valid_r && u_dut.aw_source_r == 2'd1)
             || (u_dut.job_active_r && u_dut.job_op_r == DMA_WRITE))
-        && 32'(u_dut.u_feed.count_r) + 32'(u_dut.feed_pending_r) <= 2
-        && u_dut.u_feed.write_index_r == u_dut.u_feed.read_index_r + u_dut.u_feed.count_r[0]
+        && 32'(u_dut.u_feed.count_r) + 32'(u_dut.feed_pending_r) <= 3
+        && 32'(u_dut.u_feed.read_index_r) < 3
+        && 32'(u_dut.u_feed.write_index_r)
+           == (32'(u_dut.u_feed.read_index_r) + 32'(u_dut.u_feed.count_r)) % 3
         && (!u_dut.aw_valid_r || u_dut.aw_source_r != 2'd3)
         && 32'(u_dut.job_reads_r) == 32'(reads_out_r) - 32'(host_reads)
            + 32'(u_dut.ar_valid_r && !u_dut.ar_host_r)
@@ -567,8 +576,13 @@ module dhk_dma_check
       && i_cmd.part <= PART_DK_HZ && i_cmd.addr[3:0] == '0
       && (i_cmd.op != DMA_STORE_K || i_cmd.addr[4] == 1'b0)));
   m_cmd_one :
-  assume property (@(posedge i_clk)
-      !i_rst_n || !i_cmd_valid || i_cmd.op == DMA_ABORT || !cmd_open_r);
+  assume property (@(posedge i_clk) !i_rst_n || !i_cmd_valid || i_cmd.op == DMA_ABORT
+      || (!cmd_open_r && !u_dut.wipe_active_r));
+
+  // The proof script cuts the wipe state free, because the reset wipe alone outlasts the
+  // depth of the proof. A wipe then runs only inside an ABORT and may end at any time.
+  m_wipe_in_abort :
+  assume property (@(posedge i_clk) !i_rst_n || !u_dut.wipe_active_r || u_dut.aborting_r);
   m_ring_aligned :
   assume property (@(posedge i_clk) i_desc_req_addr[4:0] == '0 && i_comp_req_addr[3:0] == '0);
   m_key_steady :
@@ -608,6 +622,10 @@ module dhk_dma_check
   assert property (@(posedge i_clk) !checking || p_comp_open);
   a_done_expected :
   assert property (@(posedge i_clk) !checking || p_done_expected);
+  a_no_slip :
+  assert property (@(posedge i_clk) !checking || !o_fault);
+  a_key_before_stop :
+  assert property (@(posedge i_clk) !checking || p_key_before_stop);
   a_read_track :
   assert property (@(posedge i_clk) !checking || p_read_track);
   a_write_track :
@@ -626,6 +644,10 @@ module dhk_dma_check
   cover property (@(posedge i_clk) checking && o_desc_valid);
   c_comp :
   cover property (@(posedge i_clk) checking && o_comp_done);
+  c_key_withdrawn :
+  cover property (@(posedge i_clk) checking && u_dut.aw_key_drop);
+  c_key_after_stop :
+  cover property (@(posedge i_clk) checking && aw_take && i_stop && u_dut.aw_source_r == 2'd2);
 `else
   m_r_expected :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_rvalid |-> reads_out_r != 0);
@@ -636,7 +658,7 @@ module dhk_dma_check
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> writes_ready_r != 0);
   m_cmd_one :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && i_cmd.op != DMA_ABORT |-> !cmd_open_r);
+      i_cmd_valid && i_cmd.op != DMA_ABORT |-> !cmd_open_r && !u_dut.wipe_active_r);
   m_key_steady :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) store_open_r |-> i_key == key_r);
 
@@ -692,6 +714,10 @@ module dhk_dma_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_comp_done |-> comp_open_r);
   a_done_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |-> cmd_open_r);
+  a_no_slip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_fault);
+  a_key_before_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_key_before_stop);
   a_read_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_read_track);
   a_write_track :

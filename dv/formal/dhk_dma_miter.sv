@@ -14,6 +14,7 @@ module dhk_dma_miter
     input logic                      i_cmd_valid,
     input dma_cmd_t                  i_cmd,
     input logic                      i_ring_hold,
+    input logic                      i_stop,
     input logic                      i_coef_valid,
     input logic                      i_word_valid,
     input logic                      i_desc_req_valid,
@@ -41,6 +42,7 @@ module dhk_dma_miter
     // HANDSHAKES OF BOTH COPIES
     output logic [COPIES-1:0]      o_done,
     output logic [COPIES-1:0]      o_busy,
+    output logic [COPIES-1:0]      o_fault,
     output logic [COPIES-1:0]      o_desc_req_ready,
     output logic [COPIES-1:0]      o_desc_valid,
     output logic [COPIES-1:0]      o_comp_req_ready,
@@ -57,6 +59,7 @@ module dhk_dma_miter
   logic    [COPIES-1:0]                 done;
   status_e [COPIES-1:0]                 status;
   logic    [COPIES-1:0]                 busy;
+  logic    [COPIES-1:0]                 fault;
   logic    [COPIES-1:0]                 word_valid;
   logic    [COPIES-1:0]                 coef_valid;
   logic    [COPIES-1:0]                 desc_req_ready;
@@ -78,6 +81,7 @@ module dhk_dma_miter
 
   assign o_done = done;
   assign o_busy = busy;
+  assign o_fault = fault;
   assign o_desc_req_ready = desc_req_ready;
   assign o_desc_valid = desc_valid;
   assign o_comp_req_ready = comp_req_ready;
@@ -114,7 +118,9 @@ module dhk_dma_miter
         .o_done          (done[c]),
         .o_status        (status[c]),
         .o_busy          (busy[c]),
+        .o_fault         (fault[c]),
         .i_ring_hold     (i_ring_hold),
+        .i_stop          (i_stop),
         .o_word_valid    (word_valid[c]),
         .o_word          (word),
         .o_coef_valid    (coef_valid[c]),
@@ -244,6 +250,12 @@ module dhk_dma_miter
       && g_copy[0].u_dma.done_r == g_copy[1].u_dma.done_r
       && g_copy[0].u_dma.status_r == g_copy[1].u_dma.status_r
       && g_copy[0].u_dma.buffer_secret_r == g_copy[1].u_dma.buffer_secret_r
+      && g_copy[0].u_dma.job_stopped_r == g_copy[1].u_dma.job_stopped_r
+      && g_copy[0].u_dma.fault_r == g_copy[1].u_dma.fault_r
+      && g_copy[0].u_dma.wipe_active_r == g_copy[1].u_dma.wipe_active_r
+      && g_copy[0].u_dma.wipe_pending_r == g_copy[1].u_dma.wipe_pending_r
+      && g_copy[0].u_dma.wipe_addr_r == g_copy[1].u_dma.wipe_addr_r
+      && g_copy[0].u_dma.secret_words_r == g_copy[1].u_dma.secret_words_r
       && g_copy[0].u_dma.u_read_burst.addr_r == g_copy[1].u_dma.u_read_burst.addr_r
       && g_copy[0].u_dma.u_read_burst.left_r == g_copy[1].u_dma.u_read_burst.left_r
       && g_copy[0].u_dma.u_write_burst.addr_r == g_copy[1].u_dma.u_write_burst.addr_r
@@ -261,6 +273,7 @@ module dhk_dma_miter
       && g_copy[0].u_dma.aw_addr_r == g_copy[1].u_dma.aw_addr_r
       && g_copy[0].u_dma.aw_len_r == g_copy[1].u_dma.aw_len_r
       && g_copy[0].u_dma.aw_source_r == g_copy[1].u_dma.aw_source_r
+      && g_copy[0].u_dma.aw_shown_r == g_copy[1].u_dma.aw_shown_r
       && g_copy[0].u_dma.comp_busy_r == g_copy[1].u_dma.comp_busy_r
       && g_copy[0].u_dma.w_beat_r == g_copy[1].u_dma.w_beat_r
       && g_copy[0].u_dma.feed_addr_r == g_copy[1].u_dma.feed_addr_r
@@ -318,7 +331,7 @@ module dhk_dma_miter
   logic tracks_sound;
 
   function automatic logic fifo_sound(int read_index, int write_index, int count, int depth);
-    return count <= depth && write_index == (read_index + count) % depth;
+    return count <= depth && read_index < depth && write_index == (read_index + count) % depth;
   endfunction
 
   assign tracks_sound = fifo_sound(
@@ -340,10 +353,11 @@ module dhk_dma_miter
       int'(g_copy[0].u_dma.u_feed.read_index_r),
       int'(g_copy[0].u_dma.u_feed.write_index_r),
       int'(g_copy[0].u_dma.u_feed.count_r),
-      2
+      3
   ) && 32'(g_copy[0].u_dma.reads_tracked) + 32'(g_copy[0].u_dma.ar_valid_r) <= AXI_READS_MAX &&
       32'(g_copy[0].u_dma.b_track_count) + 32'(g_copy[0].u_dma.aw_valid_r) <= WRITES_MAX &&
-      g_copy[0].u_dma.w_order_count <= g_copy[0].u_dma.b_track_count;
+      g_copy[0].u_dma.w_order_count <= g_copy[0].u_dma.b_track_count &&
+      32'(g_copy[0].u_dma.u_feed.count_r) + 32'(g_copy[0].u_dma.feed_pending_r) <= 3;
 
   // PROPERTIES
 `ifdef FORMAL
@@ -394,6 +408,7 @@ module dhk_dma_miter
   `DHK_MITER_EQUAL(a_same_done, done[0] == done[1])
   `DHK_MITER_EQUAL(a_same_status, status[0] == status[1])
   `DHK_MITER_EQUAL(a_same_busy, busy[0] == busy[1])
+  `DHK_MITER_EQUAL(a_same_fault, fault[0] == fault[1])
   `DHK_MITER_EQUAL(a_same_stream_valid, p_stream_valid)
   `DHK_MITER_EQUAL(a_same_desc, p_desc)
   `DHK_MITER_EQUAL(a_same_comp, p_comp)

@@ -12,7 +12,9 @@ module dhk_dma
     output logic     o_done,
     output status_e  o_status,
     output logic     o_busy,
+    output logic     o_fault,
     input  logic     i_ring_hold,
+    input  logic     i_stop,
 
     // JOB STREAMS
     output logic    o_word_valid,
@@ -79,6 +81,7 @@ module dhk_dma
   localparam int unsigned TRACK_W = $clog2(TRACKED_MAX + 1);
   localparam logic [2:0] AXI_SIZE_BEAT = 3'($clog2(BEAT_BYTES));
   localparam int unsigned DESC_BEATS = DESC_BYTES / BEAT_BYTES;
+  localparam int unsigned FEED_DEPTH = 3;
 
   typedef enum logic [1:0] {
     SOURCE_HOST   = 2'd0,
@@ -110,7 +113,11 @@ module dhk_dma
   logic done_r;
   status_e status_r;
   logic buffer_secret_r;  // last load was s or z of a dk
+  logic job_stopped_r;  // K kept off the bus by a stop
+  logic fault_r;
 
+  logic cmd_blocked;
+  logic cmd_take;
   logic cmd_load;
   logic cmd_write;
   logic cmd_store_k;
@@ -120,11 +127,13 @@ module dhk_dma
   logic [AXI_ADDR_W-1:0] cmd_part_addr;
   logic [BEATS_W-1:0] cmd_part_beats;
 
-  assign cmd_load = i_cmd_valid && i_cmd.op == DMA_LOAD;
-  assign cmd_write = i_cmd_valid && i_cmd.op == DMA_WRITE;
-  assign cmd_store_k = i_cmd_valid && i_cmd.op == DMA_STORE_K;
-  assign cmd_stream = i_cmd_valid && i_cmd.op == DMA_STREAM;
-  assign cmd_pack = i_cmd_valid && i_cmd.op == DMA_PACK;
+  // A command other than ABORT that meets a running command or a buffer wipe is dropped
+  assign cmd_take = i_cmd_valid && (i_cmd.op == DMA_ABORT || !cmd_blocked);
+  assign cmd_load = cmd_take && i_cmd.op == DMA_LOAD;
+  assign cmd_write = cmd_take && i_cmd.op == DMA_WRITE;
+  assign cmd_store_k = cmd_take && i_cmd.op == DMA_STORE_K;
+  assign cmd_stream = cmd_take && i_cmd.op == DMA_STREAM;
+  assign cmd_pack = cmd_take && i_cmd.op == DMA_PACK;
   assign cmd_abort = i_cmd_valid && i_cmd.op == DMA_ABORT;
   assign cmd_part_addr = i_cmd.addr + AXI_ADDR_W'(part_offset(i_cmd.part, i_cmd.pset));
   assign cmd_part_beats = BEATS_W'(part_bytes(i_cmd.part, i_cmd.pset) >> 4);
@@ -133,6 +142,12 @@ module dhk_dma
   // further burst is started
   logic read_failed;
   logic write_failed;
+
+  // A stop from the host keeps K off the bus unless its address is already shown
+  logic key_stop;
+  logic key_cancel;
+
+  assign key_stop = i_stop && job_op_r == DMA_STORE_K;
 
   // ======================================================================
   // BURST SPLITTERS
@@ -162,10 +177,10 @@ module dhk_dma
   dhk_dma_burst u_write_burst (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
-      .i_start (cmd_write || cmd_store_k),
+      .i_start (cmd_write || (cmd_store_k && !i_stop)),
       .i_addr  (cmd_store_k ? i_cmd.addr : cmd_part_addr),
       .i_beats (cmd_store_k ? BEATS_W'(2) : cmd_part_beats),
-      .i_cancel(cmd_abort || write_failed),
+      .i_cancel(cmd_abort || write_failed || key_stop),
       .o_valid (write_burst_valid),
       .o_addr  (write_burst_addr),
       .o_len   (write_burst_len),
@@ -309,6 +324,8 @@ module dhk_dma
   logic aw_host_load;
   logic aw_burst_load;
   logic aw_done;
+  logic aw_shown_r;  // AWVALID was high in the last cycle
+  logic aw_key_drop;
   logic aw_host_pick;
   logic comp_busy_r;
   logic [AXI_DATA_W-1:0] comp_data_r;
@@ -328,7 +345,7 @@ module dhk_dma
   // Record requests only into an empty slice
   assign aw_host_load = !aw_valid_r && write_room && aw_host_pick;
   assign aw_burst_load = (!aw_valid_r || aw_done) && write_room && !aw_host_pick
-      && write_burst_valid;
+      && write_burst_valid && !key_stop;
   assign aw_load = aw_host_load || aw_burst_load;
   assign o_comp_req_ready = aw_host_load;
   assign write_burst_accept = aw_burst_load;
@@ -341,6 +358,7 @@ module dhk_dma
       aw_addr_r   <= '0;
       aw_len_r    <= '0;
       aw_source_r <= SOURCE_HOST;
+      aw_shown_r  <= 1'b0;
       comp_busy_r <= 1'b0;
     end else begin
       if (aw_load) begin
@@ -348,9 +366,10 @@ module dhk_dma
         aw_addr_r <= aw_host_pick ? i_comp_req_addr : write_burst_addr;
         aw_len_r <= aw_host_pick ? '0 : write_burst_len;
         aw_source_r <= aw_source;
-      end else if (aw_done) begin
+      end else if (aw_done || aw_key_drop) begin
         aw_valid_r <= 1'b0;
       end
+      aw_shown_r <= !aw_load && o_axi_awvalid && !aw_done;
       if (o_comp_req_ready) begin
         comp_busy_r <= 1'b1;
       end else if (o_comp_done) begin
@@ -365,7 +384,13 @@ module dhk_dma
     end
   end
 
-  assign o_axi_awvalid = i_rst_n && aw_valid_r;
+  // A K address not yet shown is withdrawn in the first cycle of a stop. This is the one
+  // path from i_stop to the port, because a stop must catch the address in the cycle it
+  // would first appear.
+  assign aw_key_drop = aw_valid_r && aw_source_r == SOURCE_KEY && !aw_shown_r && i_stop;
+  assign key_cancel = aw_key_drop || (key_stop && job_active_r && write_burst_valid)
+      || (cmd_store_k && i_stop);
+  assign o_axi_awvalid = i_rst_n && aw_valid_r && !aw_key_drop;
   assign o_axi_awid = '0;
   assign o_axi_awaddr = aw_addr_r;
   assign o_axi_awlen = aw_len_r;
@@ -384,7 +409,7 @@ module dhk_dma
   logic w_last;
   logic feed_empty;
   logic [AXI_DATA_W-1:0] feed_head;
-  logic [1:0] feed_count;
+  logic [$clog2(FEED_DEPTH+1)-1:0] feed_count;
 
   // Data of a burst starts after its address has been accepted
   dhk_dma_fifo #(
@@ -442,8 +467,10 @@ module dhk_dma
   logic feed_read;
   logic [AXI_DATA_W-1:0] ram_rd_data;
 
+  // The level counts the word in the RAM and ignores a pop in the same cycle, so that
+  // WREADY stays off the RAM enable. Three entries hide the read latency at one beat a cycle.
   assign feed_read = {1'b0, feed_addr_r} < feed_limit_r
-      && 32'(feed_count) + 32'(feed_pending_r) < 2;
+      && 32'(feed_count) + 32'(feed_pending_r) < FEED_DEPTH;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -466,7 +493,7 @@ module dhk_dma
 
   dhk_dma_fifo #(
       .WIDTH(AXI_DATA_W),
-      .DEPTH(2)
+      .DEPTH(FEED_DEPTH)
   ) u_feed (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -534,10 +561,59 @@ module dhk_dma
   logic [BUFFER_ADDR_W-1:0] ram_addr;
   logic [AXI_DATA_W-1:0] ram_wr_data;
 
-  // Commands run one at a time, so at most one of these claims the port in a cycle
+  // BUFFER WIPE
+  // Words 0 up to secret_words_r may hold s-hat, H(ek) or z, because every LOAD fills the
+  // buffer from word 0. ABORT zeroes them once its bursts have drained, and reset zeroes
+  // the whole buffer.
+  logic wipe_active_r;
+  logic wipe_pending_r;  // ABORT still owes its wipe
+  logic [BUFFER_ADDR_W-1:0] wipe_addr_r;
+  logic [BUFFER_ADDR_W-1:0] secret_words_r;
+  logic abort_drained;
+  logic wipe_due;
+  logic wipe_start;
+  logic wipe_end;
+  logic load_secret;
+
+  assign load_secret = cmd_load && i_cmd.part inside {PART_DK_S, PART_DK_HZ};
+  assign wipe_due = aborting_r && wipe_pending_r && abort_drained && !wipe_active_r;
+  assign wipe_start = wipe_due && secret_words_r != 0;
+  assign wipe_end = wipe_active_r && wipe_addr_r == secret_words_r - 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wipe_active_r <= 1'b1;
+      wipe_pending_r <= 1'b0;
+      wipe_addr_r <= '0;
+      secret_words_r <= BUFFER_ADDR_W'(BUFFER_WORDS);
+    end else begin
+      if (cmd_abort) begin
+        wipe_pending_r <= 1'b1;
+      end else if (wipe_due) begin
+        wipe_pending_r <= 1'b0;
+      end
+
+      if (wipe_start) begin
+        wipe_active_r <= 1'b1;
+        wipe_addr_r   <= '0;
+      end else if (wipe_end) begin
+        wipe_active_r  <= 1'b0;
+        secret_words_r <= '0;
+      end else if (wipe_active_r) begin
+        wipe_addr_r <= wipe_addr_r + 1'b1;
+      end
+
+      if (load_secret && cmd_part_beats[BUFFER_ADDR_W-1:0] > secret_words_r) begin
+        secret_words_r <= cmd_part_beats[BUFFER_ADDR_W-1:0];
+      end
+    end
+  end
+
+  // Commands run one at a time and a wipe only runs alone, so at most one of these claims
+  // the port in a cycle
   always_comb begin
-    ram_en = load_beat || feed_read || unpack_ram_en || pack_ram_en;
-    ram_we = load_beat || pack_ram_en || unpack_ram_we;
+    ram_en = load_beat || feed_read || unpack_ram_en || pack_ram_en || wipe_active_r;
+    ram_we = load_beat || pack_ram_en || unpack_ram_we || wipe_active_r;
     ram_addr = '0;
     ram_wr_data = i_axi_rdata;
     if (load_beat) begin
@@ -550,6 +626,9 @@ module dhk_dma
     end else if (pack_ram_en) begin
       ram_addr = pack_ram_addr;
       ram_wr_data = pack_ram_data;
+    end else if (wipe_active_r) begin
+      ram_addr = wipe_addr_r;
+      ram_wr_data = '0;
     end
   end
 
@@ -638,9 +717,11 @@ module dhk_dma
       && !(ar_valid_r && !ar_host_r);
   assign write_finish = job_op_r inside {DMA_WRITE, DMA_STORE_K} && !write_burst_valid
       && job_writes_r == 0;
-  assign abort_finish = aborting_r && !read_burst_valid && !write_burst_valid && job_reads_r == 0
+  assign abort_drained = !read_burst_valid && !write_burst_valid && job_reads_r == 0
       && job_writes_r == 0 && !(ar_valid_r && !ar_host_r) && !unpack_busy && !pack_busy
       && {1'b0, feed_addr_r} == feed_limit_r && !feed_pending_r && feed_empty;
+  assign abort_finish = aborting_r && abort_drained
+      && (wipe_pending_r ? !wipe_active_r && secret_words_r == 0 : wipe_end);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -655,10 +736,18 @@ module dhk_dma
       done_r <= 1'b0;
       status_r <= ST_OK;
       buffer_secret_r <= 1'b0;
+      job_stopped_r <= 1'b0;
+      fault_r <= 1'b0;
     end else begin
       done_r <= 1'b0;
+      fault_r <= i_cmd_valid && !cmd_take;
       job_reads_r <= job_reads_r + TRACK_W'(read_burst_accept) - TRACK_W'(job_read_end);
-      job_writes_r <= job_writes_r + TRACK_W'(job_write_issue) - TRACK_W'(job_write_end);
+      job_writes_r <= job_writes_r + TRACK_W'(job_write_issue) - TRACK_W'(job_write_end)
+          - TRACK_W'(aw_key_drop);
+
+      if (key_cancel) begin
+        job_stopped_r <= 1'b1;
+      end
 
       if (load_beat) begin
         load_addr_r <= load_addr_r + 1'b1;
@@ -672,17 +761,18 @@ module dhk_dma
 
       // The streams of s and of H(ek) and z erase what they read. Any other command that
       // reaches the buffer ends the flag, because a later job may stream words it packed.
-      if (i_cmd_valid && i_cmd.op != DMA_STREAM) begin
-        buffer_secret_r <= cmd_load && i_cmd.part inside {PART_DK_S, PART_DK_HZ};
+      if (cmd_take && i_cmd.op != DMA_STREAM) begin
+        buffer_secret_r <= load_secret;
       end
 
       if (cmd_abort) begin
         job_active_r <= 1'b1;
         aborting_r   <= 1'b1;
-      end else if (i_cmd_valid) begin
+      end else if (cmd_take) begin
         job_active_r <= 1'b1;
         job_op_r <= i_cmd.op;
         job_error_r <= 1'b0;
+        job_stopped_r <= key_cancel;
         load_left_r <= cmd_part_beats;
         load_addr_r <= '0;
       end else if (job_active_r) begin
@@ -700,7 +790,7 @@ module dhk_dma
         end else if (write_finish) begin
           job_active_r <= 1'b0;
           done_r <= 1'b1;
-          status_r <= job_error_r ? ST_DMA_WRITE : ST_OK;
+          status_r <= job_error_r ? ST_DMA_WRITE : job_stopped_r ? ST_ABORTED : ST_OK;
         end else if (stream_finish) begin
           job_active_r <= 1'b0;
         end else if (pack_finish) begin
@@ -718,7 +808,9 @@ module dhk_dma
   assign o_status = stream_finish ? (unpack_check_failed ? ST_EK_MODULUS : ST_OK)
       : pack_finish ? ST_OK : status_r;
   assign o_busy = job_active_r || ar_valid_r || aw_valid_r || !read_empty || job_writes_r != 0
-      || comp_busy_r || unpack_busy || pack_busy;
+      || comp_busy_r || unpack_busy || pack_busy || wipe_active_r;
+  assign o_fault = fault_r;
+  assign cmd_blocked = job_active_r || wipe_active_r;
 
   // IDs are constant and responses come back in order
   logic unused_ids;
@@ -754,9 +846,36 @@ module dhk_dma
   assign aw_stalled = o_axi_awvalid && !i_axi_awready;
   assign w_stalled  = o_axi_wvalid && !i_axi_wready;
 
-  a_one_command :
+  a_fault_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(
+      i_cmd_valid && i_cmd.op != DMA_ABORT && cmd_blocked
+  ));
+
+  a_drop_reported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && i_cmd.op != DMA_ABORT |-> !job_active_r);
+      i_cmd_valid && i_cmd.op != DMA_ABORT && cmd_blocked |=> o_fault);
+
+  c_command_slip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_fault);
+
+  a_key_not_after_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awvalid && aw_source_r == SOURCE_KEY && !aw_shown_r |-> !i_stop);
+
+  c_key_withdrawn :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) aw_key_drop);
+
+  a_feed_keeps_up :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      w_take && !w_last && w_head.source == SOURCE_BUFFER |=> !feed_empty);
+
+  a_wipe_in_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wipe_active_r |-> 32'(wipe_addr_r) < BUFFER_WORDS && wipe_addr_r < secret_words_r);
+
+  a_wipe_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wipe_active_r |-> !(job_active_r && !aborting_r) && abort_drained);
 
   a_reads_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(reads_tracked) <= AXI_READS_MAX);
@@ -783,8 +902,8 @@ module dhk_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_stalled |=> o_axi_wvalid && w_payload == w_payload_r);
 
-  logic [3:0] ram_users;
-  assign ram_users = {load_beat, feed_read, unpack_ram_en, pack_ram_en};
+  logic [4:0] ram_users;
+  assign ram_users = {load_beat, feed_read, unpack_ram_en, pack_ram_en, wipe_active_r};
 
   a_ram_single_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ram_users));

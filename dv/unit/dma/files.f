@@ -1,2 +1,3 @@
 -f rtl/filelists/dhk_dma.f
 --top-module dhk_dma
+dv/unit/dma/public.vlt

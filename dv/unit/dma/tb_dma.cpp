@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "Vdhk_dma.h"
+#include "Vdhk_dma___024root.h"
 #include "axi_mem.h"
 #include "dhk_model.h"
 #include "tb_check.h"
@@ -36,6 +37,7 @@ enum Status { ST_OK = 0, ST_DMA_READ = 4, ST_DMA_WRITE = 5, ST_EK_MODULUS = 6 };
 constexpr int STREAM_LATENCY = 4;
 constexpr int PACK_DONE_LATENCY = 3;
 constexpr int BUFFER_WORDS = 98;
+constexpr int ST_ABORTED = 1;
 
 struct Cmd {
   int op = 0;
@@ -57,6 +59,16 @@ struct Cmd {
 struct Done {
   int status;
   uint64_t cycle;
+};
+
+struct Beat {
+  uint64_t cycle;
+  bool last;
+};
+
+struct Shown {
+  uint64_t cycle;
+  uint32_t addr;
 };
 
 class Bench {
@@ -90,6 +102,12 @@ class Bench {
   std::vector<Done> dones;
   uint8_t key[32] = {};
   bool ring_hold = false;
+  std::function<bool(uint64_t)> stop_rule;  // i_stop by cycle
+  std::vector<uint64_t> fault_cycles;
+  std::vector<Beat> w_beats;
+  std::vector<Shown> aw_shown;  // first cycle of every address on AW
+  bool aw_waiting = false;
+  std::vector<uint64_t> expected_faults;
 
   // Host-side stimulus and capture
   std::deque<uint32_t> desc_requests;
@@ -109,6 +127,7 @@ class Bench {
     top->i_cmd_valid = cmd_pending;
     top->i_cmd = cmd_pending ? cmd.pack() : rng() >> 1;
     top->i_ring_hold = ring_hold;
+    top->i_stop = stop_rule && stop_rule(cycle);
 
     // Items may follow a PACK command from the next cycle on
     feed_shown_coef = !cmd_pending && !coef_feed.empty() && rand(0, 99) >= feed_gap_percent;
@@ -127,8 +146,16 @@ class Bench {
   }
 
   void sample() {
+    bool aw_new = top->o_axi_awvalid && !aw_waiting;
+    aw_waiting = top->o_axi_awvalid && !top->i_axi_awready;
     mem.sample();
-    if (in_reset) return;
+    if (in_reset) {
+      aw_waiting = false;
+      return;
+    }
+    if (aw_new) aw_shown.push_back({cycle, top->o_axi_awaddr});
+    if (top->o_axi_wvalid && top->i_axi_wready) w_beats.push_back({cycle, bool(top->o_axi_wlast)});
+    if (top->o_fault) fault_cycles.push_back(cycle);
     if (cmd_pending) cmd_pending = false;
     if (feed_shown_coef) coef_feed.pop_front();
     if (feed_shown_word) word_feed.pop_front();
@@ -211,6 +238,49 @@ class Bench {
   void idle_wait() {
     bool ok = run_until([&] { return !top->o_busy && mem.idle(); }, 100000);
     TB_CHECK(ok, "memory interface did not go idle");
+  }
+
+  // Cycles of o_busy after reset, with the buffer wipe
+  int settle() {
+    int cycles = 0;
+    while (top->o_busy && cycles < 1000) {
+      tick();
+      ++cycles;
+    }
+    return cycles;
+  }
+
+  // Issues a command without waiting for its done
+  void issue(const Cmd& c) {
+    cmd = c;
+    cmd_pending = true;
+    tick();
+  }
+
+  // Buffer contents as the RAM holds them
+  std::vector<uint8_t> ram_word(int index) {
+    const auto& mem_words = top->rootp->dhk_dma__DOT__u_buffer__DOT__g_macro__DOT__g_256x128__DOT__u_macro__DOT__mem;
+    return tb::wide_bytes(mem_words[index]);
+  }
+  std::vector<uint8_t> ram_bytes() {
+    std::vector<uint8_t> out;
+    for (int i = 0; i < BUFFER_WORDS; ++i) {
+      std::vector<uint8_t> w = ram_word(i);
+      out.insert(out.end(), w.begin(), w.end());
+    }
+    return out;
+  }
+
+  Cmd abort_cmd() {
+    Cmd c;
+    c.op = DMA_ABORT;
+    return c;
+  }
+  Cmd store_k(uint32_t addr) {
+    Cmd c;
+    c.op = DMA_STORE_K;
+    c.addr = addr;
+    return c;
   }
 
   std::vector<uint8_t> random_bytes(size_t n) {
@@ -716,9 +786,302 @@ void test_reset(Bench& b) {
     b.reset(b.rand(1, 4));
     std::vector<uint8_t> data = b.random_bytes(p.ct_bytes);
     b.mem.write_bytes(addr, data);
-    TB_CHECK(b.run(b.load(PART_C, pset, addr)) == ST_OK, "load in the first cycle after reset");
+    int wiped = b.settle();
+    TB_CHECK(wiped == BUFFER_WORDS, "busy for %d cycles after reset, expected %d", wiped, BUFFER_WORDS);
+    std::vector<uint8_t> ram = b.ram_bytes();
+    TB_CHECK(std::all_of(ram.begin(), ram.end(), [](uint8_t x) { return x == 0; }), "buffer not zero after reset");
+    TB_CHECK(b.run(b.load(PART_C, pset, addr)) == ST_OK, "load in the first cycle after the reset wipe");
     TB_CHECK(b.buffer_words(0, int(p.ct_bytes / 16)) == data, "buffer after reset");
   }
+}
+
+// WRITE of the longest ek with WREADY high: one beat a cycle inside every burst
+void test_write_rate(Bench& b) {
+  long& tb_checks = b.tb_checks;
+  tb::AxiMemConfig saved = b.mem.config();
+  b.mem.config().ready_percent = 100;
+  b.mem.config().valid_percent = 100;
+  b.mem.config().latency = 30;
+  b.idle_wait();
+  for (int round = 0; round < 4; ++round) {
+    int pset = round < 2 ? 2 : round - 2;
+    dhk::Params p = dhk::params(pset);
+    std::vector<uint8_t> ek = b.random_bytes(p.ek_bytes);
+    uint32_t source = region(b, false);
+    b.mem.write_bytes(source, ek);
+    TB_CHECK(b.run(b.load(PART_EK, pset, source)) == ST_OK, "LOAD ek ahead of the write rate");
+    uint32_t addr = region(b, round % 2 == 1);
+    size_t log_before = b.mem.write_log().size();
+    b.w_beats.clear();
+    TB_CHECK(b.run(b.write_out(PART_EK, pset, addr)) == ST_OK, "WRITE ek at full rate");
+    check_bursts(b, log_before, addr, p.ek_bytes, true);
+    TB_CHECK(b.mem.read_bytes(addr, p.ek_bytes) == ek, "ek of set %d in memory after the full-rate write", pset);
+    TB_CHECK(b.w_beats.size() == p.ek_bytes / 16, "%zu W beats, expected %zu", b.w_beats.size(), p.ek_bytes / 16);
+    long gaps = 0;
+    for (size_t i = 1; i < b.w_beats.size(); ++i) {
+      if (!b.w_beats[i - 1].last && b.w_beats[i].cycle != b.w_beats[i - 1].cycle + 1) {
+        gaps += long(b.w_beats[i].cycle - b.w_beats[i - 1].cycle - 1);
+      }
+    }
+    TB_CHECK(gaps == 0, "WRITE ek of set %d: %ld cycles without a beat inside its bursts", pset, gaps);
+  }
+  b.mem.config() = saved;
+}
+
+// i_stop at every cycle from 4 before a STORE_K to the end of its burst, held or as one pulse
+void test_key_stop(Bench& b) {
+  long& tb_checks = b.tb_checks;
+  tb::AxiMemConfig saved = b.mem.config();
+  for (int ready : {100, 30}) {
+    b.mem.config().ready_percent = ready;
+    b.mem.config().valid_percent = 100;
+    b.mem.config().latency = 4;
+    long written = 0;
+    long kept_off = 0;
+    long stalled_at_stop = 0;
+    int end = 40;
+    for (int pulse = 0; pulse < 2; ++pulse) {
+      for (int offset = -5; offset <= end; ++offset) {
+        b.idle_wait();
+        if (pulse && offset < 0) continue;
+        std::vector<uint8_t> k = b.random_bytes(32);
+        std::copy(k.begin(), k.end(), b.key);
+        uint32_t addr = 0x5800'0000u + uint32_t(b.rand(0, 4000)) * 32u;
+        b.mem.clear_written();
+        size_t shown_before = b.aw_shown.size();
+        size_t log_before = b.mem.write_log().size();
+        size_t dones_before = b.dones.size();
+        uint64_t issued = b.cycle + 4;
+        // offset -5 is no stop at all and sets the end of the sweep
+        bool stopped = offset >= -4;
+        uint64_t stop_cycle = stopped ? issued + uint64_t(int64_t(offset)) : ~0ull;
+        b.stop_rule = [pulse, stop_cycle](uint64_t c) { return pulse ? c == stop_cycle : c >= stop_cycle; };
+        for (int i = 0; i < 4; ++i) b.tick();
+        b.issue(b.store_k(addr));
+        bool done = b.run_until([&] { return b.dones.size() > dones_before; }, 5000);
+        TB_CHECK(done && b.dones.size() == dones_before + 1, "STORE_K with a stop at %d: no single done", offset);
+        b.stop_rule = nullptr;
+        b.idle_wait();
+
+        const Shown* rise = nullptr;
+        for (size_t i = shown_before; i < b.aw_shown.size(); ++i) {
+          if (b.aw_shown[i].addr == addr) rise = &b.aw_shown[i];
+        }
+        bool expect = rise && rise->cycle < stop_cycle;
+        TB_CHECK(!rise || rise->cycle < stop_cycle, "K address first shown at %d, stop from %d",
+                 int(rise ? int64_t(rise->cycle - issued) : 0), offset);
+        size_t bytes = b.mem.written_in(addr, 32);
+        TB_CHECK(bytes == (expect ? 32u : 0u), "stop at %d (%s): %zu bytes of K written", offset,
+                 pulse ? "pulse" : "held", bytes);
+        if (expect) TB_CHECK(b.mem.read_bytes(addr, 32) == k, "K in memory with a stop at %d", offset);
+        if (done) {
+          int status = b.dones.back().status;
+          TB_CHECK(status == (expect ? ST_OK : ST_ABORTED), "STORE_K status %d with a stop at %d", status, offset);
+        }
+        if (!stopped) {
+          end = int(b.w_beats.back().cycle - issued) + 1;
+          TB_CHECK(expect, "K not written without a stop");
+          continue;
+        }
+        written += expect;
+        kept_off += !expect;
+        for (size_t i = log_before; i < b.mem.write_log().size(); ++i) {
+          const tb::AxiTxn& t = b.mem.write_log()[i];
+          if (t.addr == addr && rise && t.accept_cycle >= stop_cycle) ++stalled_at_stop;
+        }
+      }
+    }
+    TB_CHECK(written > 0 && kept_off > 0, "K stop sweep at ready %d: %ld written, %ld kept off", ready, written,
+             kept_off);
+    if (ready < 100) TB_CHECK(stalled_at_stop > 0, "no K address waiting on AWREADY when the stop came");
+  }
+  b.mem.config() = saved;
+}
+
+// Secret words after LOAD cut by an error or ABORT, and after an ABORT of their stream
+void test_wipe(Bench& b) {
+  long& tb_checks = b.tb_checks;
+  long secret_seen = 0;
+  for (int round = 0; round < 18; ++round) {
+    int pset = round % 3;
+    dhk::Params p = dhk::params(pset);
+    Part part = round % 2 ? PART_DK_HZ : PART_DK_S;
+    int mode = (round / 2) % 3;  // read error, ABORT in the LOAD, ABORT in the STREAM
+    size_t bytes = part == PART_DK_S ? 384 * p.k : 64;
+    size_t offset = part == PART_DK_S ? 0 : 768 * p.k + 32;
+    int words = int(bytes / 16);
+    uint32_t addr = region(b, round % 4 < 2);
+    std::vector<uint8_t> dk = b.random_bytes(p.dk_bytes);
+    std::vector<uint8_t> secret(dk.begin() + long(offset), dk.begin() + long(offset + bytes));
+    b.mem.write_bytes(addr, dk);
+
+    // Public words ahead, so that the secret ones are not alone in the buffer
+    std::vector<uint8_t> before = b.random_bytes(BUFFER_WORDS * 16);
+    uint32_t other = region(b, false);
+    b.mem.write_bytes(other, before);
+    TB_CHECK(b.run(b.load(PART_C, 2, other)) == ST_OK, "LOAD ahead of the wipe case");
+
+    if (mode == 0) {
+      uint32_t bad = uint32_t(addr + offset) + 16u * uint32_t(b.rand(0, words - 1));
+      b.mem.read_error_rule = [bad](const tb::AxiTxn& t) -> uint8_t {
+        return bad >= t.addr && bad < t.addr + uint32_t(t.len + 1) * 16u ? Memory::RESP_SLVERR : 0;
+      };
+      TB_CHECK(b.run(b.load(part, pset, addr)) == ST_DMA_READ, "read error in a secret LOAD");
+      b.mem.read_error_rule = nullptr;
+    } else if (mode == 1) {
+      size_t before_dones = b.dones.size();
+      b.issue(b.load(part, pset, addr));
+      int wait = b.rand(1, words * 3 + 110);
+      for (int i = 0; i < wait && b.dones.size() == before_dones; ++i) b.tick();
+    } else {
+      TB_CHECK(b.run(b.load(part, pset, addr)) == ST_OK, "secret LOAD ahead of its stream");
+      size_t before_dones = b.dones.size();
+      if (part == PART_DK_S) {
+        b.issue(b.stream(FMT_DECODE_REDUCE, 12, 24 * b.rand(0, p.k - 1), 256));
+      } else {
+        b.issue(b.stream(FMT_WORD, 0, 0, 8));
+      }
+      int wait = b.rand(0, part == PART_DK_S ? 258 : 10);
+      for (int i = 0; i < wait && b.dones.size() == before_dones; ++i) b.tick();
+    }
+
+    std::vector<uint8_t> ram = b.ram_bytes();
+    for (int w = 0; w < words; ++w) {
+      if (std::equal(secret.begin() + 16 * w, secret.begin() + 16 * (w + 1), ram.begin() + 16 * w)) {
+        ++secret_seen;
+        break;
+      }
+    }
+
+    uint64_t issued = 0;
+    TB_CHECK(b.run(b.abort_cmd(), &issued) == ST_OK, "ABORT after a secret part");
+    b.idle_wait();
+    ram = b.ram_bytes();
+    bool zero = std::all_of(ram.begin(), ram.begin() + 16 * words, [](uint8_t x) { return x == 0; });
+    TB_CHECK(zero, "round %d part %d mode %d: words of the part not zero after ABORT", round, part, mode);
+    int found = 0;
+    for (int w = 0; w < BUFFER_WORDS; ++w) {
+      for (int v = 0; v < words; ++v) {
+        bool nonzero =
+            std::any_of(secret.begin() + 16 * v, secret.begin() + 16 * (v + 1), [](uint8_t x) { return x != 0; });
+        found += nonzero && std::equal(secret.begin() + 16 * v, secret.begin() + 16 * (v + 1), ram.begin() + 16 * w);
+      }
+    }
+    TB_CHECK(found == 0, "round %d part %d mode %d: %d secret words left after ABORT", round, part, mode, found);
+
+    // A second ABORT finds nothing secret and takes its usual two cycles
+    TB_CHECK(b.run(b.abort_cmd(), &issued) == ST_OK, "second ABORT");
+    TB_CHECK(b.dones.back().cycle == issued + 2, "ABORT without secret words took %lu cycles",
+             (unsigned long)(b.dones.back().cycle - issued));
+  }
+  TB_CHECK(secret_seen > 6, "secret words in the buffer ahead of only %ld ABORTs", secret_seen);
+
+  // After a whole s-hat at k = 4, ABORT takes the wipe of its 96 words on top
+  b.idle_wait();
+  std::vector<uint8_t> dk = b.random_bytes(dhk::params(2).dk_bytes);
+  uint32_t addr = region(b, false);
+  b.mem.write_bytes(addr, dk);
+  TB_CHECK(b.run(b.load(PART_DK_S, 2, addr)) == ST_OK, "LOAD of s at k = 4");
+  b.idle_wait();
+  uint64_t issued = 0;
+  TB_CHECK(b.run(b.abort_cmd(), &issued) == ST_OK, "ABORT after s at k = 4");
+  TB_CHECK(b.dones.back().cycle == issued + 2 + 96, "ABORT after s at k = 4 took %lu cycles",
+           (unsigned long)(b.dones.back().cycle - issued));
+
+  // Reset zeroes the whole buffer while busy is high
+  std::vector<uint8_t> data = b.random_bytes(BUFFER_WORDS * 16);
+  b.mem.write_bytes(addr, data);
+  TB_CHECK(b.run(b.load(PART_C, 2, addr)) == ST_OK, "LOAD ahead of reset");
+  b.idle_wait();
+  TB_CHECK(b.ram_bytes() == data, "buffer contents ahead of reset");
+  b.reset(b.rand(1, 4));
+  int wiped = b.settle();
+  TB_CHECK(wiped == BUFFER_WORDS, "busy for %d cycles after reset", wiped);
+  std::vector<uint8_t> ram = b.ram_bytes();
+  TB_CHECK(std::all_of(ram.begin(), ram.end(), [](uint8_t x) { return x == 0; }), "buffer not zero after reset");
+}
+
+// Commands that meet a running command or the reset wipe are dropped and reported
+void test_slip(Bench& b) {
+  long& tb_checks = b.tb_checks;
+  tb::AxiMemConfig saved = b.mem.config();
+  b.mem.config().latency = 60;
+  for (int round = 0; round < 6; ++round) {
+    int pset = round % 3;
+    dhk::Params p = dhk::params(pset);
+    b.idle_wait();
+    uint32_t addr = region(b, round % 2 == 0);
+    std::vector<uint8_t> data = b.random_bytes(p.ct_bytes);
+    b.mem.write_bytes(addr, data);
+    uint32_t key_addr = 0x5900'0000u + uint32_t(round) * 64u;
+    b.mem.clear_written();
+    b.words_out.clear();
+    size_t dones_before = b.dones.size();
+    size_t faults_before = b.fault_cycles.size();
+    b.issue(b.load(PART_C, pset, addr));
+    for (int i = 0; i < b.rand(0, 20); ++i) b.tick();
+
+    // Second command while the LOAD runs
+    Cmd second = round % 3 == 0 ? b.store_k(key_addr)
+                 : round % 3 == 1 ? b.stream(FMT_WORD, 0, 0, 8)
+                                  : b.write_out(PART_C, pset, addr + 0x20000u);
+    uint64_t slip = b.cycle;
+    b.expected_faults.push_back(slip + 1);
+    b.issue(second);
+    b.run_until([&] { return b.dones.size() > dones_before; }, 5000);
+    b.idle_wait();
+    TB_CHECK(b.fault_cycles.size() == faults_before + 1 && b.fault_cycles.back() == slip + 1,
+             "round %d: %zu faults after a dropped command", round, b.fault_cycles.size() - faults_before);
+    TB_CHECK(b.dones.size() == dones_before + 1 && b.dones.back().status == ST_OK,
+             "round %d: LOAD with a dropped command gave %zu dones", round, b.dones.size() - dones_before);
+    TB_CHECK(b.words_out.empty() && b.mem.written_in(key_addr, 32) == 0 && b.mem.written_in(addr + 0x20000u, 2048) == 0,
+             "round %d: the dropped command had an effect", round);
+
+    // The clear, then a normal command
+    TB_CHECK(b.run(b.abort_cmd()) == ST_OK, "ABORT after a dropped command");
+    b.idle_wait();
+    TB_CHECK(b.buffer_words(0, int(p.ct_bytes / 16)) == data, "round %d: buffer after the dropped command", round);
+
+    // A command during the wipe of an ABORT is dropped as well
+    std::vector<uint8_t> dk = b.random_bytes(p.dk_bytes);
+    b.mem.write_bytes(addr, dk);
+    TB_CHECK(b.run(b.load(PART_DK_S, pset, addr)) == ST_OK, "LOAD of s ahead of a slip in the wipe");
+    b.issue(b.abort_cmd());
+    dones_before = b.dones.size();
+    for (int i = 0; i < b.rand(1, 20); ++i) b.tick();
+    slip = b.cycle;
+    b.expected_faults.push_back(slip + 1);
+    b.issue(b.load(PART_C, pset, addr));
+    b.run_until([&] { return b.dones.size() > dones_before; }, 5000);
+    b.idle_wait();
+    TB_CHECK(b.dones.size() == dones_before + 1, "ABORT with a dropped LOAD gave %zu dones",
+             b.dones.size() - dones_before);
+    TB_CHECK(!b.fault_cycles.empty() && b.fault_cycles.back() == slip + 1, "no fault for a LOAD in the wipe");
+    std::vector<uint8_t> ram = b.ram_bytes();
+    TB_CHECK(std::all_of(ram.begin(), ram.begin() + 384 * p.k, [](uint8_t x) { return x == 0; }),
+             "dropped LOAD wrote into the wipe");
+    std::vector<uint8_t> fresh = b.random_bytes(p.ct_bytes);
+    b.mem.write_bytes(addr, fresh);
+    TB_CHECK(b.run(b.load(PART_C, pset, addr)) == ST_OK, "LOAD after the wipe");
+    TB_CHECK(b.buffer_words(0, int(p.ct_bytes / 16)) == fresh, "buffer after a slip in the wipe");
+  }
+
+  // A command during the reset wipe, and an ABORT there, which is taken
+  b.reset(2);
+  for (int i = 0; i < 5; ++i) b.tick();
+  size_t dones_before = b.dones.size();
+  size_t reads_before = b.mem.read_log().size();
+  b.expected_faults.push_back(b.cycle + 1);
+  b.issue(b.load(PART_C, 2, 0x4100'0000u));
+  for (int i = 0; i < 5; ++i) b.tick();
+  b.issue(b.abort_cmd());
+  b.run_until([&] { return b.dones.size() > dones_before; }, 500);
+  TB_CHECK(b.dones.size() == dones_before + 1 && b.dones.back().status == ST_OK, "ABORT in the reset wipe");
+  TB_CHECK(!b.top->o_busy, "busy after an ABORT in the reset wipe ended");
+  TB_CHECK(b.mem.read_log().size() == reads_before, "LOAD dropped in the reset wipe read memory");
+  std::vector<uint8_t> ram = b.ram_bytes();
+  TB_CHECK(std::all_of(ram.begin(), ram.end(), [](uint8_t x) { return x == 0; }), "buffer after the reset wipe");
+  b.mem.config() = saved;
 }
 
 }  // namespace
@@ -733,6 +1096,10 @@ int main(int argc, char** argv) {
 
   b.reset();
   test_reads_in_flight(b);
+  test_write_rate(b);
+  test_key_stop(b);
+  test_wipe(b);
+  test_slip(b);
 
   // Each pass runs with different channel delays; the last has backpressure everywhere
   const int ready[] = {100, 60, 25};
@@ -751,6 +1118,8 @@ int main(int argc, char** argv) {
   }
 
   b.idle_wait();
+  TB_CHECK(b.fault_cycles == b.expected_faults, "%zu faults, %zu expected", b.fault_cycles.size(),
+           b.expected_faults.size());
   TB_CHECK(b.mem.protocol_errors() == 0, "%ld AXI4 protocol errors", b.mem.protocol_errors());
   std::printf("dma: %lu cycles, at most %d reads in flight\n", (unsigned long)b.cycle, b.mem.max_reads_in_flight());
   return tb::finish("dma", tb_checks);

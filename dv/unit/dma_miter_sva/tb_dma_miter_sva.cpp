@@ -8,9 +8,9 @@
 #include "tb_seed.h"
 #include "verilated.h"
 
-// Runs LOAD, WRITE, STORE_K, STREAM, PACK and ABORT commands and ring traffic through both
-// copies of the miter against one in-order memory with random stalls and rare error
-// responses. Each copy reads its own data and packs its own coefficients, words and keys.
+// Runs LOAD, WRITE, STORE_K, STREAM, PACK and ABORT commands, host stops and ring traffic
+// through both copies of the miter against one in-order memory with random stalls and rare
+// error responses. Each copy reads its own data and packs its own coefficients, words and keys.
 // The miter asserts that the handshakes and the control registers agree, and the harness
 // compares the handshake outputs itself.
 namespace {
@@ -62,6 +62,9 @@ int main(int argc, char** argv) {
   long issued[6] = {};
   long stream_items = 0;
   long bursts = 0;
+  long stops = 0;
+  int wipe_left = 0;  // cycles of the buffer wipe after reset
+  int stop_left = 0;
 
   auto reset_state = [&]() {
     reads.clear();
@@ -83,7 +86,7 @@ int main(int argc, char** argv) {
 
     // HANDSHAKES OF THE PREVIOUS EDGE
     if (dut.i_rst_n) {
-      TB_CHECK(same(dut.o_done) && same(dut.o_busy), "done or busy apart at %d", cycle);
+      TB_CHECK(same(dut.o_done) && same(dut.o_busy) && same(dut.o_fault), "done, busy or fault apart at %d", cycle);
       TB_CHECK(same(dut.o_desc_req_ready) && same(dut.o_desc_valid), "descriptor apart at %d",
                cycle);
       TB_CHECK(same(dut.o_comp_req_ready) && same(dut.o_comp_done), "record apart at %d", cycle);
@@ -101,6 +104,16 @@ int main(int argc, char** argv) {
     dut.i_rst_n = !in_reset;
     if (in_reset) reset_state();
     if (dut.o_done & 1) cmd_open = false;
+    if (in_reset) wipe_left = 100;
+    if (!in_reset && wipe_left > 0) --wipe_left;
+
+    // A stop from the host, held for a few cycles or one cycle alone
+    if (stop_left > 0) --stop_left;
+    if (!in_reset && stop_left == 0 && chance(400)) {
+      stop_left = chance(2) ? 1 : 1 + int(rng() % 30);
+      ++stops;
+    }
+    dut.i_stop = stop_left > 0;
 
     // COMMANDS
     dut.i_cmd_valid = 0;
@@ -109,7 +122,7 @@ int main(int argc, char** argv) {
       dut.i_cmd = pack(DMA_ABORT, 0, 0, 0, 0, 0, 0, 0);
       cmd_open = true;
       ++issued[DMA_ABORT];
-    } else if (!in_reset && !cmd_open && !(dut.o_done & 1) && chance(20)) {
+    } else if (!in_reset && wipe_left == 0 && !cmd_open && !(dut.o_done & 1) && chance(20)) {
       const int op = int(rng() % 5);
       uint32_t addr = uint32_t(rng()) & 0xFFFF0000u;
       addr |= uint32_t(rng() % 4096) & (op == DMA_STORE_K ? ~0x1Fu : ~0xFu);
@@ -232,6 +245,7 @@ int main(int argc, char** argv) {
 
   for (int op = 0; op < 6; ++op) TB_CHECK(issued[op] > 20, "op %d issued %ld times", op, issued[op]);
   TB_CHECK(bursts > 1000, "%ld bursts", bursts);
+  TB_CHECK(stops > 100, "%ld stops", stops);
   std::printf("LOAD %ld, WRITE %ld, STORE_K %ld, STREAM %ld, PACK %ld, ABORT %ld, bursts %ld, "
               "stream items %ld\n",
               issued[0], issued[1], issued[2], issued[3], issued[4], issued[5], bursts, stream_items);

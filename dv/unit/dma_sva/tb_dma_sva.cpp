@@ -7,8 +7,8 @@
 #include "tb_seed.h"
 #include "verilated.h"
 
-// Runs LOAD, WRITE, STORE_K and ABORT commands and ring traffic through dhk_dma against an
-// in-order memory with random stalls and rare error responses. The checker asserts the
+// Runs LOAD, WRITE, STORE_K and ABORT commands, host stops and ring traffic through dhk_dma
+// against an in-order memory with random stalls and rare error responses. The checker asserts the
 // burst, ordering and ring properties. The harness counts bursts and checks that every
 // ring request was answered once.
 namespace {
@@ -48,6 +48,9 @@ int main(int argc, char** argv) {
   long commands = 0;
   long descs = 0;
   long records = 0;
+  long stops = 0;
+  int wipe_left = 0;  // cycles of the buffer wipe after reset
+  int stop_left = 0;
 
   auto reset_state = [&]() {
     reads.clear();
@@ -70,6 +73,16 @@ int main(int argc, char** argv) {
     const bool in_reset = cycle < 2 || chance(60000);
     dut.i_rst_n = !in_reset;
     if (in_reset) reset_state();
+    if (in_reset) wipe_left = 100;
+    if (!in_reset && wipe_left > 0) --wipe_left;
+
+    // A stop from the host, held for a few cycles or one cycle alone
+    if (stop_left > 0) --stop_left;
+    if (!in_reset && stop_left == 0 && chance(400)) {
+      stop_left = chance(2) ? 1 : 1 + int(rng() % 30);
+      ++stops;
+    }
+    dut.i_stop = stop_left > 0;
 
     // RESULTS
     const bool settled = cycle > 2;
@@ -91,7 +104,7 @@ int main(int argc, char** argv) {
       dut.i_cmd_valid = 1;
       dut.i_cmd = pack(DMA_ABORT, 0, 0, 0);
       cmd_open = true;
-    } else if (!in_reset && !cmd_open && !dut.o_done && chance(20)) {
+    } else if (!in_reset && wipe_left == 0 && !cmd_open && !dut.o_done && chance(20)) {
       const int op = int(rng() % 3);
       uint32_t addr = uint32_t(rng()) & 0xFFFF0000u;
       addr |= uint32_t(rng() % 4096) & (op == DMA_STORE_K ? ~0x1Fu : ~0xFu);
@@ -180,8 +193,9 @@ int main(int argc, char** argv) {
   TB_CHECK(commands > 100 && read_bursts > 1000 && write_bursts > 1000,
            "commands %ld, read bursts %ld, write bursts %ld", commands, read_bursts, write_bursts);
   TB_CHECK(descs > 100 && records > 100, "descriptors %ld, records %ld", descs, records);
-  std::printf("commands %ld, read bursts %ld, write bursts %ld, descriptors %ld, records %ld\n",
-              commands, read_bursts, write_bursts, descs, records);
+  TB_CHECK(stops > 100, "stops %ld", stops);
+  std::printf("commands %ld, read bursts %ld, write bursts %ld, descriptors %ld, records %ld, stops %ld\n",
+              commands, read_bursts, write_bursts, descs, records, stops);
   dut.final();
   return tb::finish("dma_sva", tb_checks);
 }
