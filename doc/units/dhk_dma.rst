@@ -18,7 +18,9 @@ The unit has four parts:
   tracker of eight entries records the owner and length of every read burst in flight,
   so up to eight reads are outstanding. A write tracker of eight entries does the same
   for write responses. Write data of a burst starts only after its address has been
-  accepted.
+  accepted. The buffer words of a write burst are read ahead into a three-entry feed
+  FIFO as soon as the burst enters the address slice, so with WREADY held high every
+  burst sends one beat a cycle from its first beat to its last.
 * The stream engine (dhk_dma_unpack), which reads the buffer out as fields or 64-bit
   words at one item a cycle.
 * The pack engine (dhk_dma_pack), which takes coefficients or words, compresses or
@@ -43,13 +45,20 @@ Command      Action                                                      Status
 ===========  ==========================================================  =====================
 LOAD         Read a part of the job input into the buffer from word 0    OK or DMA_READ
 WRITE        Write the buffer from word 0 to a part of the job output    OK or DMA_WRITE
-STORE_K      Write i_key to the key address as one burst of two beats    OK or DMA_WRITE
+STORE_K      Write i_key to the key address as one burst of two beats    OK, DMA_WRITE or
+                                                                         ABORTED
 STREAM       Read count items from buffer word ``word`` onto o_coef or   OK or EK_MODULUS
              o_word in the chosen format
 PACK         Take count items from i_coef or i_word, format them and     OK
              write them from buffer word ``word``
-ABORT        Stop the running command and drain every job burst          OK
+ABORT        Stop the running command, drain every job burst and zero    OK
+             the secret words of the buffer
 ===========  ==========================================================  =====================
+
+ABORT is the clear command of the unit and is taken in any state. Any other command that
+arrives while a command (ABORT included) or a buffer wipe is running is dropped. It has no
+effect, and o_fault pulses in the next cycle. dhk_seq reports the pulse as an internal
+fault.
 
 The parts and their place in memory:
 
@@ -118,10 +127,13 @@ STREAM       Item j is valid in cycle 4 + j. o_done comes with the last item.
 PACK         Items are taken from cycle 1 on, whenever their valid is high.
              o_done comes 3 cycles after the cycle of the last item.
 LOAD         Waits on memory. o_done comes after the last beat is in the buffer.
-WRITE        Waits on memory. o_done comes after the last write response.
+WRITE        Waits on memory. o_done comes after the last write response. With
+             WREADY high, the beats of a burst come on consecutive cycles.
 STORE_K      As WRITE. i_key must stay steady from cycle 0 to o_done.
-ABORT        o_done comes once every issued burst has completed and the engines
-             are idle.
+ABORT        o_done comes in cycle D + N + 1. D (at least 1) is the first cycle
+             in which every issued burst has completed and the engines are
+             idle, and N is the number of words in the secret range, at most
+             DMA_WIPE_CYCLES.
 ===========  ==================================================================
 
 STREAM and PACK never wait on memory, so their timing depends only on the command.
@@ -143,8 +155,46 @@ streams reads its words once, so s-hat and z leave the buffer as they are stream
 dhk_keyslot, and an IMPORT that ends OK leaves only public words behind.
 
 A job stopped during the LOAD of these parts, or before their STREAM has read every
-word, still leaves the words not yet streamed in the buffer until the next LOAD
-overwrites them.
+word, leaves words of s-hat or z behind, and ABORT removes them. Every LOAD fills the
+buffer from word 0, so a range of words is enough to track them:
+
+* A LOAD of PART_DK_S or PART_DK_HZ sets the low end to word 0 and raises the high end to
+  the size of its part (24k or 4 words) if it is lower, whether the LOAD ends or not.
+* A stream that zeroes the word at the low end moves the low end up by one, and the range
+  is empty once it meets the high end. The streams of IMPORT read s-hat and then H(ek)
+  and z in order from word 0, so an IMPORT that ends OK leaves the range empty.
+* ABORT zeroes the words of the range at one word a cycle once every job burst has
+  drained, empties the range and then reports done.
+
+The clear program of dhk_seq issues ABORT on every stop, so no s-hat or z survives a
+stopped job. The wipe runs only inside ABORT, and LOAD, STREAM and WRITE keep their
+timing. The longest wipe is DMA_WIPE_CYCLES of dhk_dma_pkg (96 words, s-hat at k = 4).
+
+After i_rst_n the unit zeroes the whole buffer (98 words) by itself. o_busy stays high
+for the 98 cycles after i_rst_n rises, well inside the reset sweep of dhk_seq, which
+waits for every unit to be idle. A command other than ABORT in these cycles is dropped
+with o_fault. An ABORT there is taken and ends after the wipe.
+
+Stop of the K burst
+-------------------
+
+dhk_host raises i_stop from the cycle after an abort, a soft reset or FATAL took
+effect, and may hold it while the stop is carried out. K must never be written after
+the stop unless its burst had started. A STORE_K whose address has not been shown on
+AW by the cycle before i_stop is first high never shows it:
+
+* A K burst still in the write splitter is cancelled, and the slice does not take it.
+* A K address loaded into the slice but not yet shown is withdrawn in the first cycle
+  of i_stop. o_axi_awvalid is gated by i_stop for that one case, which is the only path
+  from i_stop to a port.
+* A STORE_K that arrives while i_stop is high starts no burst.
+
+The command then ends with done and status ABORTED, and nothing is written. A K address
+already shown stays on AW until it is accepted, as AXI requires, and the burst completes
+as usual.
+
+Errors and ABORT
+----------------
 
 An error response on a LOAD, WRITE or STORE_K stops its splitter. No further burst is
 started, the bursts in flight complete, and the command ends with DMA_READ or DMA_WRITE.
@@ -177,8 +227,11 @@ i_cmd_valid            in    logic           Command strobe, one cycle
 i_cmd                  in    dma_cmd_t       Command, read in the i_cmd_valid cycle
 o_done                 out   logic           Command finished, one cycle
 o_status               out   status_e        Status, valid with o_done
-o_busy                 out   logic           A command, burst or engine is active
+o_busy                 out   logic           A command, burst, engine or buffer wipe is
+                                             active
+o_fault                out   logic           A command was dropped, one cycle
 i_ring_hold            in    logic           Hold ring traffic (compute phase)
+i_stop                 in    logic           Stop from dhk_host, keeps K off AW
 o_word_valid, o_word   out   word64_t        FMT_WORD stream
 o_coef_valid, o_coef   out   coef_t          Field stream of the other STREAM formats
 i_coef_valid, i_coef   in    coef_t          PACK input, FMT_COMPRESS and FMT_ENCODE
@@ -217,7 +270,20 @@ the memory contents. The test checks:
 * eight reads in flight and never more, against a memory that would take sixteen,
 * SLVERR and DECERR on job reads, job writes, fetches and record writes,
 * ring hold, ABORT in the middle of loads and stores, and i_rst_n in mid-traffic with
-  a command in the first cycle after reset,
+  a command in the first cycle after the reset wipe,
+* the write rate, one beat a cycle inside every burst of ek at each parameter set with
+  WREADY high (98 beats at k = 4),
+* i_stop at every cycle from 4 before a STORE_K to the end of its burst, held and as a
+  single pulse, with AWREADY high and random. K is written in full exactly when its
+  address was first shown before the stop, and otherwise not at all,
+* ABORT after LOADs of PART_DK_S and PART_DK_HZ cut by a read error or by the ABORT
+  itself, and during their STREAM. The buffer contents, read from the RAM model, must
+  hold zero in every word of the part and no word of s-hat or z anywhere. The test also
+  checks the ABORT length (2 cycles without secret words, 2 + 24 (k - j) after j of the
+  k streams of s-hat, 98 after s-hat alone at k = 4) and a zero buffer once o_busy falls
+  98 cycles after reset,
+* dropped commands during a LOAD, during the wipe of an ABORT and during the reset wipe,
+  each with one o_fault pulse, no effect, and a normal command after the ABORT,
 * STREAM and PACK timing, and the AXI rules (valid held, payload stable, wlast, no
   4 KB crossing, write data no earlier than its address),
 

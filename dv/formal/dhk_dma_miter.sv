@@ -255,7 +255,8 @@ module dhk_dma_miter
       && g_copy[0].u_dma.wipe_active_r == g_copy[1].u_dma.wipe_active_r
       && g_copy[0].u_dma.wipe_pending_r == g_copy[1].u_dma.wipe_pending_r
       && g_copy[0].u_dma.wipe_addr_r == g_copy[1].u_dma.wipe_addr_r
-      && g_copy[0].u_dma.secret_words_r == g_copy[1].u_dma.secret_words_r
+      && g_copy[0].u_dma.secret_low_r == g_copy[1].u_dma.secret_low_r
+      && g_copy[0].u_dma.secret_high_r == g_copy[1].u_dma.secret_high_r
       && g_copy[0].u_dma.u_read_burst.addr_r == g_copy[1].u_dma.u_read_burst.addr_r
       && g_copy[0].u_dma.u_read_burst.left_r == g_copy[1].u_dma.u_read_burst.left_r
       && g_copy[0].u_dma.u_write_burst.addr_r == g_copy[1].u_dma.u_write_burst.addr_r

@@ -16,7 +16,7 @@ smtbmc yices
 [script]
 read_slang -D FORMAL -D SYNTHESIS dhk_pkg.sv fakeram_256x128.sv dhk_ram_1p.sv dhk_dma_pkg.sv dhk_dma_fifo.sv dhk_dma_burst.sv dhk_dma_unpack.sv dhk_dma_pack.sv dhk_dma.sv dhk_dma_check.sv --top dhk_dma_check
 prep -top dhk_dma_check
-cutpoint w:u_dut.wipe_active_r w:u_dut.secret_words_r
+cutpoint w:u_dut.wipe_active_r w:u_dut.secret_high_r
 bmc: chformal -assert -remove c:a_read_track c:a_write_track c:a_ring_track c:a_job_track
 
 [files]

@@ -562,30 +562,35 @@ module dhk_dma
   logic [AXI_DATA_W-1:0] ram_wr_data;
 
   // BUFFER WIPE
-  // Words 0 up to secret_words_r may hold s-hat, H(ek) or z, because every LOAD fills the
-  // buffer from word 0. ABORT zeroes them once its bursts have drained, and reset zeroes
-  // the whole buffer.
+  // Words from secret_low_r up to secret_high_r may hold s-hat, H(ek) or z. Every LOAD
+  // fills the buffer from word 0, and the words below secret_low_r were zeroed in order by
+  // the streams. ABORT zeroes the rest once its bursts have drained, and reset zeroes the
+  // whole buffer. The range is empty when secret_high_r is zero.
   logic wipe_active_r;
   logic wipe_pending_r;  // ABORT still owes its wipe
   logic [BUFFER_ADDR_W-1:0] wipe_addr_r;
-  logic [BUFFER_ADDR_W-1:0] secret_words_r;
+  logic [BUFFER_ADDR_W-1:0] secret_low_r;
+  logic [BUFFER_ADDR_W-1:0] secret_high_r;
   logic abort_drained;
   logic wipe_due;
   logic wipe_start;
   logic wipe_end;
   logic load_secret;
+  logic scrub_next;
 
   assign load_secret = cmd_load && i_cmd.part inside {PART_DK_S, PART_DK_HZ};
+  assign scrub_next = unpack_ram_we && unpack_ram_addr == secret_low_r && secret_high_r != 0;
   assign wipe_due = aborting_r && wipe_pending_r && abort_drained && !wipe_active_r;
-  assign wipe_start = wipe_due && secret_words_r != 0;
-  assign wipe_end = wipe_active_r && wipe_addr_r == secret_words_r - 1'b1;
+  assign wipe_start = wipe_due && secret_high_r != 0;
+  assign wipe_end = wipe_active_r && wipe_addr_r == secret_high_r - 1'b1;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wipe_active_r <= 1'b1;
       wipe_pending_r <= 1'b0;
       wipe_addr_r <= '0;
-      secret_words_r <= BUFFER_ADDR_W'(BUFFER_WORDS);
+      secret_low_r <= '0;
+      secret_high_r <= BUFFER_ADDR_W'(BUFFER_WORDS);
     end else begin
       if (cmd_abort) begin
         wipe_pending_r <= 1'b1;
@@ -595,16 +600,23 @@ module dhk_dma
 
       if (wipe_start) begin
         wipe_active_r <= 1'b1;
-        wipe_addr_r   <= '0;
+        wipe_addr_r   <= secret_low_r;
       end else if (wipe_end) begin
-        wipe_active_r  <= 1'b0;
-        secret_words_r <= '0;
+        wipe_active_r <= 1'b0;
       end else if (wipe_active_r) begin
         wipe_addr_r <= wipe_addr_r + 1'b1;
       end
 
-      if (load_secret && cmd_part_beats[BUFFER_ADDR_W-1:0] > secret_words_r) begin
-        secret_words_r <= cmd_part_beats[BUFFER_ADDR_W-1:0];
+      if (load_secret) begin
+        secret_low_r <= '0;
+        if (cmd_part_beats[BUFFER_ADDR_W-1:0] > secret_high_r) begin
+          secret_high_r <= cmd_part_beats[BUFFER_ADDR_W-1:0];
+        end
+      end else if (wipe_end || (scrub_next && secret_low_r == secret_high_r - 1'b1)) begin
+        secret_low_r  <= '0;
+        secret_high_r <= '0;
+      end else if (scrub_next) begin
+        secret_low_r <= secret_low_r + 1'b1;
       end
     end
   end
@@ -721,7 +733,7 @@ module dhk_dma
       && job_writes_r == 0 && !(ar_valid_r && !ar_host_r) && !unpack_busy && !pack_busy
       && {1'b0, feed_addr_r} == feed_limit_r && !feed_pending_r && feed_empty;
   assign abort_finish = aborting_r && abort_drained
-      && (wipe_pending_r ? !wipe_active_r && secret_words_r == 0 : wipe_end);
+      && (wipe_pending_r ? !wipe_active_r && secret_high_r == 0 : wipe_end);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -871,7 +883,15 @@ module dhk_dma
 
   a_wipe_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wipe_active_r |-> 32'(wipe_addr_r) < BUFFER_WORDS && wipe_addr_r < secret_words_r);
+      wipe_active_r |-> 32'(wipe_addr_r) < BUFFER_WORDS && wipe_addr_r < secret_high_r);
+
+  a_secret_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      secret_high_r == 0 ? secret_low_r == 0 : secret_low_r < secret_high_r);
+
+  a_wipe_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wipe_start |-> 32'(secret_high_r - secret_low_r) <= DMA_WIPE_CYCLES);
 
   a_wipe_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -22,6 +22,9 @@ package dhk_dma_pkg;
   localparam int unsigned PACK_DONE_LATENCY = 3;  // last item to done
   localparam int unsigned RESERVOIR_W = 192;
 
+  // ABORT
+  localparam int unsigned DMA_WIPE_CYCLES = 4 * 384 / BEAT_BYTES;  // s-hat at k = 4
+
   typedef enum logic [2:0] {
     DMA_LOAD    = 3'd0,  // memory to buffer
     DMA_WRITE   = 3'd1,  // buffer to memory

@@ -988,6 +988,33 @@ void test_wipe(Bench& b) {
   TB_CHECK(b.dones.back().cycle == issued + 2 + 96, "ABORT after s at k = 4 took %lu cycles",
            (unsigned long)(b.dones.back().cycle - issued));
 
+  // Streams that zero the secret words in order leave nothing to wipe, and one that stops
+  // partway leaves the rest
+  for (int pset = 0; pset < 3; ++pset) {
+    dhk::Params p = dhk::params(pset);
+    dk = b.random_bytes(p.dk_bytes);
+    b.mem.write_bytes(addr, dk);
+    for (int streamed = 0; streamed <= p.k; ++streamed) {
+      TB_CHECK(b.run(b.load(PART_DK_S, pset, addr)) == ST_OK, "LOAD of s ahead of its streams");
+      for (int i = 0; i < streamed; ++i) {
+        TB_CHECK(b.run(b.stream(FMT_DECODE_REDUCE, 12, 24 * i, 256)) == ST_OK, "stream of s");
+      }
+      b.idle_wait();
+      TB_CHECK(b.run(b.abort_cmd(), &issued) == ST_OK, "ABORT after %d streams of s", streamed);
+      uint64_t expect = 2 + 24 * uint64_t(p.k - streamed);
+      TB_CHECK(b.dones.back().cycle == issued + expect,
+               "ABORT after %d of %d streams of s took %lu cycles, expected %lu", streamed, p.k,
+               (unsigned long)(b.dones.back().cycle - issued), (unsigned long)expect);
+      std::vector<uint8_t> ram = b.ram_bytes();
+      TB_CHECK(std::all_of(ram.begin(), ram.begin() + 384 * p.k, [](uint8_t x) { return x == 0; }),
+               "s left after %d streams and ABORT", streamed);
+    }
+    TB_CHECK(b.run(b.load(PART_DK_HZ, pset, addr)) == ST_OK, "LOAD of H(ek) and z");
+    TB_CHECK(b.run(b.stream(FMT_WORD, 0, 0, 8)) == ST_OK, "stream of H(ek) and z");
+    TB_CHECK(b.run(b.abort_cmd(), &issued) == ST_OK && b.dones.back().cycle == issued + 2,
+             "ABORT after the stream of H(ek) and z took %lu cycles", (unsigned long)(b.dones.back().cycle - issued));
+  }
+
   // Reset zeroes the whole buffer while busy is high
   std::vector<uint8_t> data = b.random_bytes(BUFFER_WORDS * 16);
   b.mem.write_bytes(addr, data);
