@@ -72,9 +72,6 @@ int main(int argc, char** argv) {
 
     const bool in_reset = cycle < 2 || chance(60000);
     dut.i_rst_n = !in_reset;
-    if (in_reset) reset_state();
-    if (in_reset) wipe_left = 100;
-    if (!in_reset && wipe_left > 0) --wipe_left;
 
     // A stop from the host, held for a few cycles or one cycle alone
     if (stop_left > 0) --stop_left;
@@ -97,6 +94,11 @@ int main(int argc, char** argv) {
       --comp_out;
       ++records;
     }
+
+    // The results above come from the edge before a reset, so the counts are cleared after them
+    if (in_reset) reset_state();
+    if (in_reset) wipe_left = 100;
+    if (!in_reset && wipe_left > 0) --wipe_left;
 
     // COMMANDS
     dut.i_cmd_valid = 0;
