@@ -42,6 +42,8 @@ module dhk_host_check
     output logic                      o_ctrl_valid,
     input  logic                      i_ctrl_done,
     input  logic                      i_sweep_done,
+    input  logic                      i_seq_fault,
+    output logic                      o_dma_stop,
     input  slot_info_t [KEYSLOTS-1:0] i_slot_info,
 
     input  logic [RING_COUNT_W-1:0] i_track_index,  // sampled in reset
@@ -116,7 +118,9 @@ module dhk_host_check
       .o_ctrl_zeroize   (ctrl_zeroize),
       .i_ctrl_done      (i_ctrl_done),
       .i_sweep_done     (i_sweep_done),
+      .i_seq_fault      (i_seq_fault),
       .i_seq_dma_en     (1'b0),
+      .o_dma_stop       (o_dma_stop),
       .o_seq_clk_en     (seq_clk_en),
       .o_dma_clk_en     (dma_clk_en),
       .i_slot_info      (i_slot_info),
@@ -171,7 +175,8 @@ module dhk_host_check
   assign arrival = i_desc_valid && !i_desc_error;
   assign comp_take = o_comp_req_valid && i_comp_req_ready;
   assign record_written = i_comp_done && !i_comp_error;
-  assign fatal_event = (i_desc_valid && i_desc_error) || (i_comp_done && i_comp_error);
+  assign fatal_event = (i_desc_valid && i_desc_error) || (i_comp_done && i_comp_error)
+      || i_seq_fault;
   assign job_take = o_job_valid && i_job_ready;
 
   // ======================================================================
@@ -203,6 +208,21 @@ module dhk_host_check
   assign ctrl_soft = write_data[CTRL_SOFT_RESET_BIT];
   assign ctrl_write = write_accept && write_offset == REG_CTRL && !sweep_r
       && (ctrl_soft || (write_data[CTRL_ABORT_BIT] && !fatal_r));
+
+  // DMA stop owed from the cycle after an acted-on CTRL write or a FATAL event, and STATUS.FAULT
+  // from an internal fault until the rings are rewound
+  logic stop_owed_r;
+  logic fault_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_owed_r <= 1'b0;
+      fault_r <= 1'b0;
+    end else begin
+      stop_owed_r <= ctrl_write || fatal_event;
+      fault_r <= (fault_r && !rewind) || i_seq_fault;
+    end
+  end
 
   // ======================================================================
   // REFERENCE COUNTS
@@ -375,6 +395,9 @@ module dhk_host_check
   logic p_soft_after_records;
   logic p_one_record;
   logic p_one_job;
+  logic p_dma_stop;
+  logic p_dma_stop_held;
+  logic p_fault;
 
   always_comb begin
     p_counts = u_dut.fetch_count_r == fetch_count_r && u_dut.desc_head_r == arrive_count_r
@@ -406,6 +429,9 @@ module dhk_host_check
     p_soft_after_records = !rewind || !owed_r;
     p_one_record = !o_comp_req_valid || !comp_out_r;
     p_one_job = !o_job_valid || !job_run_r;
+    p_dma_stop = !stop_owed_r || o_dma_stop;
+    p_dma_stop_held = !o_ctrl_valid || o_dma_stop;
+    p_fault = fault_r == u_dut.status_word[STATUS_FAULT_BIT] && (!fault_r || fatal_r);
   end
 
   // Strengthening for induction, each a true statement about the unit's state
@@ -525,6 +551,12 @@ module dhk_host_check
   assert property (@(posedge i_clk) !checking || p_one_record);
   a_one_job :
   assert property (@(posedge i_clk) !checking || p_one_job);
+  a_dma_stop :
+  assert property (@(posedge i_clk) !checking || p_dma_stop);
+  a_dma_stop_held :
+  assert property (@(posedge i_clk) !checking || p_dma_stop_held);
+  a_fault :
+  assert property (@(posedge i_clk) !checking || p_fault);
   a_inflight :
   assert property (@(posedge i_clk) !checking || p_inflight);
   a_pointers :
@@ -557,6 +589,8 @@ module dhk_host_check
   cover property (@(posedge i_clk) checking && comp_take && soft_r);
   c_fatal :
   cover property (@(posedge i_clk) checking && fatal_seen_r && taken != 0);
+  c_fault :
+  cover property (@(posedge i_clk) checking && fault_r && job_run_r);
 `else
   m_desc_asked :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_valid |-> desc_out_r != 0);
@@ -609,6 +643,12 @@ module dhk_host_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) comp_out_r |-> !o_comp_req_valid);
   a_one_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_run_r |-> !o_job_valid);
+  a_dma_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_dma_stop);
+  a_dma_stop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_dma_stop_held);
+  a_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_fault);
   a_inflight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_inflight);
   a_pointers :

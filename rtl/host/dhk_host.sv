@@ -53,7 +53,9 @@ module dhk_host
     output logic    [ZEROIZE_W-1:0] o_ctrl_zeroize,
     input  logic                    i_ctrl_done,
     input  logic                    i_sweep_done,
+    input  logic                    i_seq_fault,        // internal fault, enters FATAL
     input  logic                    i_seq_dma_en,
+    output logic                    o_dma_stop,         // to i_stop of dhk_dma
     output logic                    o_seq_clk_en,
     output logic                    o_dma_clk_en,
 
@@ -189,6 +191,9 @@ module dhk_host
   logic comp_busy_nxt;
   logic fatal_r;
   logic fatal_nxt;
+  logic fault_r;  // FATAL entered on an internal fault
+  logic fault_nxt;
+  logic dma_stop_r;
   logic sweep_pending_r;
   logic sweep_pending_nxt;
 
@@ -416,7 +421,8 @@ module dhk_host
   assign ctrl_start = ctrl_pending_r && !ctrl_active_r && !(ctrl_pending_soft_r && abort_owed_r);
   assign ctrl_finish = ctrl_active_r && ctrl_seq_done_r && inflight_r == 0
       && !((ctrl_soft_r || fatal_r) && comp_busy_r);
-  assign fatal_event = (i_desc_valid && i_desc_error) || (i_comp_done && i_comp_error);
+  assign fatal_event = (i_desc_valid && i_desc_error) || (i_comp_done && i_comp_error)
+      || i_seq_fault;
   assign arrival = i_desc_valid && !i_desc_error;
   assign record_written = i_comp_done && !i_comp_error;
   // The request taken in this cycle has already left with its status, so it counts as
@@ -451,6 +457,11 @@ module dhk_host
   end
 
   assign o_ctrl_valid = ctrl_active_r && !ctrl_seq_done_r;
+
+  // DMA STOP
+  // Every abort, soft reset and FATAL event queues a control request or finds one active, so
+  // the stop is high from the cycle after it until the last request has ended.
+  assign o_dma_stop = dma_stop_r;
   assign o_ctrl_soft_reset = ctrl_soft_r;
   assign o_ctrl_zeroize = ctrl_zeroize_r;
 
@@ -482,6 +493,7 @@ module dhk_host
     running_index_nxt = running_index_r;
     comp_busy_nxt = comp_busy_r;
     fatal_nxt = fatal_r;
+    fault_nxt = fault_r;
     sweep_pending_nxt = sweep_pending_r && !i_sweep_done;
 
     ctrl_active_nxt = ctrl_active_r;
@@ -595,9 +607,6 @@ module dhk_host
       comp_count_nxt = comp_count_r + 1'b1;
     end
 
-    if (fatal_event) begin
-      fatal_nxt = 1'b1;
-    end
 
     // Control operations
     if (ctrl_start) begin
@@ -637,6 +646,15 @@ module dhk_host
       comp_head_nxt = '0;
       comp_count_nxt = '0;
       fatal_nxt = 1'b0;
+      fault_nxt = 1'b0;
+    end
+
+    // A fault in the last cycle of a soft reset enters FATAL again
+    if (fatal_event) begin
+      fatal_nxt = 1'b1;
+    end
+    if (i_seq_fault) begin
+      fault_nxt = 1'b1;
     end
 
     // Interrupt causes, where a new event wins over a clear in the same cycle
@@ -679,6 +697,8 @@ module dhk_host
       running_index_r <= '0;
       comp_busy_r <= 1'b0;
       fatal_r <= 1'b0;
+      fault_r <= 1'b0;
+      dma_stop_r <= 1'b0;
       sweep_pending_r <= 1'b1;
       ctrl_active_r <= 1'b0;
       ctrl_soft_r <= 1'b0;
@@ -717,6 +737,8 @@ module dhk_host
       running_index_r <= running_index_nxt;
       comp_busy_r <= comp_busy_nxt;
       fatal_r <= fatal_nxt;
+      fault_r <= fault_nxt;
+      dma_stop_r <= ctrl_pending_nxt || ctrl_active_nxt;
       sweep_pending_r <= sweep_pending_nxt;
       ctrl_active_r <= ctrl_active_nxt;
       ctrl_soft_r <= ctrl_soft_nxt;
@@ -773,6 +795,7 @@ module dhk_host
     status_word[STATUS_BUSY_BIT] = status_busy;
     status_word[STATUS_FATAL_BIT] = fatal_r;
     status_word[STATUS_SWEEP_BIT] = sweep_pending_r;
+    status_word[STATUS_FAULT_BIT] = fault_r;
     status_word[STATUS_QUEUED_LSB+:4] = fatal_r ? 4'd0 : 4'(taken);
     status_word[STATUS_SLOT_VALID_LSB+:KEYSLOTS] = slot_valid;
     status_word[STATUS_SLOT_POLICY_LSB+:KEYSLOTS] = slot_policy;
@@ -890,6 +913,20 @@ module dhk_host
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       comp_take && retire_status != ST_ABORTED |-> (stop_zeroize & (ZEROIZE_W'(1) << retire_slot)) == '0
       && !(ctrl_write && queue_aborted_nxt[retire_index]));
+
+  // DMA STOP
+  a_dma_stop_after_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ctrl_write || fatal_event |=> o_dma_stop);
+
+  a_dma_stop_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctrl_active_r && !ctrl_finish |=> o_dma_stop);
+
+  a_dma_stop_only_in_control :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dma_stop |-> ctrl_busy);
+
+  a_fault_only_in_fatal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fault_r |-> fatal_r);
 
   a_abort_owed_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_owed_r |->

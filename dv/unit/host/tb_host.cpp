@@ -39,6 +39,7 @@ constexpr uint32_t KEYBUS_TIMEOUT_RESET = 0x00010000;
 constexpr uint32_t STATUS_BUSY = 1u << 0;
 constexpr uint32_t STATUS_FATAL = 1u << 1;
 constexpr uint32_t STATUS_SWEEP = 1u << 2;
+constexpr uint32_t STATUS_FAULT = 1u << 3;
 constexpr uint32_t IRQ_DONE = 1u << 0;
 constexpr uint32_t IRQ_ERROR = 1u << 1;
 constexpr uint32_t IRQ_FATAL = 1u << 2;
@@ -228,11 +229,31 @@ class Bench {
   bool job_done_shown = false;
   bool ctrl_done_shown = false;
   bool sweep_done_shown = false;
+  std::set<uint64_t> seq_faults;  // cycles of an internal fault from the sequencer
+  bool seq_fault_shown = false;
   SlotInfo slots[4];
   bool lock = false;  // KEYBUS_LOCK as written by the test
   int ctrl_delay_max = 30;
   int job_length_max = 40;
   long gate_violations = 0;
+
+  // DMA STOP MONITOR
+  // Every accepted abort or soft reset and every FATAL event must raise o_dma_stop in the
+  // next cycle, and the stop is held while the sequencer stand-in carries out a request.
+  bool aw_have = false;
+  bool w_have = false;
+  uint32_t aw_addr_seen = 0;
+  uint32_t w_data_seen = 0;
+  bool fatal_model = false;  // a FATAL event since the last soft reset
+  std::vector<uint64_t> stop_events;  // cycles T of every event the stop must follow
+  uint64_t stop_due = 0;  // cycle T + 1 of the last event, 0 for none
+  long stop_late = 0;     // events without the stop in the next cycle
+  long stop_dropped = 0;  // cycles with a request active and the stop low
+  long stop_in_job = 0;   // jobs taken with the stop high
+  std::vector<uint8_t> stop_history;  // o_dma_stop by cycle
+  uint64_t last_write_cycle = 0;
+  uint32_t last_write_addr = 0;
+  uint32_t last_write_data = 0;
 
   int rand(int lo, int hi) { return lo + int(rng() % uint64_t(hi - lo + 1)); }
   bool chance(int percent) { return int(rng() % 100) < percent; }
@@ -275,11 +296,69 @@ class Bench {
     sweep_done_shown = sweep_pending && sweep_left == 0;
     top->i_sweep_done = sweep_done_shown;
     top->i_seq_dma_en = 0;
+    seq_fault_shown = seq_faults.count(cycle) != 0;
+    top->i_seq_fault = seq_fault_shown;
+  }
+
+  // A register write takes effect in the cycle its second half is accepted
+  void track_write() {
+    bool aw = top->i_axil_awvalid && top->o_axil_awready;
+    bool w = top->i_axil_wvalid && top->o_axil_wready;
+    if (aw) {
+      aw_have = true;
+      aw_addr_seen = top->i_axil_awaddr & 0xFFC;
+    }
+    if (w) {
+      w_have = true;
+      w_data_seen = top->i_axil_wdata;
+    }
+    if ((aw || w) && aw_have && w_have) {
+      aw_have = false;
+      w_have = false;
+      bool full = top->i_axil_wstrb == 0xF;
+      last_write_cycle = cycle;
+      last_write_addr = aw_addr_seen;
+      last_write_data = w_data_seen;
+      bool soft = w_data_seen & CTRL_SOFT_RESET;
+      bool abort = w_data_seen & CTRL_ABORT;
+      if (full && aw_addr_seen == REG_CTRL && !sweep_pending && (soft || (abort && !fatal_model))) {
+        stop_event();
+      }
+    }
+  }
+
+  void stop_event() {
+    stop_events.push_back(cycle);
+    stop_due = cycle + 1;
+  }
+
+  void check_stop() {
+    bool stop = top->o_dma_stop;
+    if (stop_history.size() <= cycle) stop_history.resize(cycle + 1, 0);
+    stop_history[cycle] = stop;
+    if (stop_due != 0 && cycle == stop_due) {
+      if (!stop) {
+        ++stop_late;
+        std::fprintf(stderr, "cycle %lu: no DMA stop after the event of cycle %lu\n", (unsigned long)cycle,
+                     (unsigned long)(cycle - 1));
+      }
+      stop_due = 0;
+    }
+    if ((top->o_ctrl_valid || ctrl_seen) && !stop) ++stop_dropped;
+    if (top->o_job_valid && top->i_job_ready && stop) ++stop_in_job;
   }
 
   void sample() {
     axil.sample();
     if (in_reset) return;
+    check_stop();
+    track_write();
+    bool desc_fatal = desc_shown && fetches.front().error;
+    bool comp_fatal = comp_busy && comp_due <= cycle && comp_error;
+    if (desc_fatal || comp_fatal || seq_fault_shown) {
+      fatal_model = true;
+      stop_event();
+    }
 
     // Every stand-in action needs its unit's clock
     bool dma_work = !fetches.empty() || comp_busy || top->o_desc_req_valid || top->o_comp_req_valid;
@@ -348,6 +427,7 @@ class Bench {
       job_hold = false;
     } else if (ctrl_done_shown) {
       ctrl_seen = false;
+      if (ctrls.back().soft) fatal_model = false;
     } else if (ctrl_seen && ctrl_left > 0) {
       --ctrl_left;
     }
@@ -371,6 +451,10 @@ class Bench {
 
   void reset_stand_ins() {
     fetches.clear();
+    aw_have = false;
+    w_have = false;
+    fatal_model = false;
+    stop_due = 0;
     desc_hold = false;
     comp_busy = false;
     job_running = false;
@@ -1124,6 +1208,153 @@ void test_fatal_write(Bench& b) {
   b.write(REG_IRQ_STATUS, 7);
 }
 
+// An internal fault from the sequencer is a FATAL event that also sets STATUS.FAULT. The
+// running job and the queued ones get no record, and a soft reset leaves FATAL and clears
+// FAULT. A fault with no job taken enters FATAL as well, and a descriptor read error leaves
+// FAULT clear.
+void test_seq_fault(Bench& b) {
+  long& tb_checks = b.tb_checks;
+  b.start(4, 4);
+  for (int i = 0; i < 5; ++i) b.post(make_desc(OP_ZEROIZE, 0, 0, 0, uint16_t(0x880 + i)));
+  b.job_hold = true;
+  b.doorbell();
+  bool ok = b.run_until([&] { return b.job_running; }, 2000);
+  TB_CHECK(ok, "fault: first job did not start");
+  for (int i = 0; i < 300; ++i) b.tick();
+  TB_CHECK(b.read(REG_DESC_HEAD) == 5 && (b.read(REG_STATUS) & (STATUS_FATAL | STATUS_FAULT)) == 0,
+           "fault: state before the fault");
+  b.seq_faults = {b.cycle + 5};
+  for (int i = 0; i < 3000; ++i) b.tick();
+  uint32_t status = b.read(REG_STATUS);
+  TB_CHECK((status & STATUS_FATAL) && (status & STATUS_FAULT), "fault: STATUS 0x%08x after the fault", status);
+  TB_CHECK((status >> 4 & 0xF) == 0, "fault: STATUS.QUEUED %u in FATAL", status >> 4 & 0xF);
+  TB_CHECK(b.read(REG_IRQ_STATUS) & IRQ_FATAL, "fault: IRQ_STATUS.FATAL");
+  TB_CHECK(b.records.empty() && b.read(REG_COMP_COUNT) == 0, "fault: %zu records written", b.records.size());
+  // The running ZEROIZE has passed its checks, so its slot is named
+  TB_CHECK(b.ctrls.size() == 1 && !b.ctrls[0].soft && b.ctrls[0].zeroize == 1, "fault: sequencer request");
+  TB_CHECK(b.jobs.size() == 1, "fault: %zu jobs started", b.jobs.size());
+
+  // A second fault in FATAL keeps both bits, and an ABORT is still ignored
+  b.seq_faults = {b.cycle + 3};
+  for (int i = 0; i < 300; ++i) b.tick();
+  b.write(REG_CTRL, CTRL_ABORT);
+  for (int i = 0; i < 300; ++i) b.tick();
+  status = b.read(REG_STATUS);
+  TB_CHECK((status & STATUS_FATAL) && (status & STATUS_FAULT), "fault: STATUS 0x%08x after a second fault", status);
+  TB_CHECK(b.records.empty(), "fault: records after the second fault");
+  b.write(REG_IRQ_STATUS, 7);
+
+  b.soft_reset();
+  status = b.read(REG_STATUS);
+  TB_CHECK((status & (STATUS_FATAL | STATUS_FAULT)) == 0, "fault: STATUS 0x%08x after the soft reset", status);
+  b.rewind();
+  b.post(make_desc(OP_ZEROIZE, 0, 0, 0, 0x8A0));
+  b.doorbell();
+  b.wait_idle();
+  b.check_records(0, 1, 0);
+
+  // With no job taken
+  b.seq_faults = {b.cycle + 2};
+  for (int i = 0; i < 500; ++i) b.tick();
+  status = b.read(REG_STATUS);
+  TB_CHECK((status & STATUS_FATAL) && (status & STATUS_FAULT), "fault: STATUS 0x%08x after an idle fault", status);
+  b.soft_reset();
+  TB_CHECK((b.read(REG_STATUS) & (STATUS_FATAL | STATUS_FAULT)) == 0, "fault: idle fault not left");
+
+  // A descriptor read error enters FATAL without FAULT
+  b.rewind();
+  b.desc_errors = {b.fetch_index};
+  b.post(make_desc(OP_ZEROIZE, 0, 0, 0, 0x8B0));
+  b.doorbell();
+  for (int i = 0; i < 500; ++i) b.tick();
+  status = b.read(REG_STATUS);
+  TB_CHECK((status & STATUS_FATAL) && !(status & STATUS_FAULT), "fault: STATUS 0x%08x after a read error", status);
+  b.desc_errors.clear();
+  b.soft_reset();
+  b.write(REG_IRQ_STATUS, 7);
+}
+
+// o_dma_stop follows each kind of stop from a quiet engine: low in the cycle of the event,
+// high from the next one until the sequencer stand-in has answered, and low again before the
+// next job is taken.
+void test_dma_stop(Bench& b) {
+  long& tb_checks = b.tb_checks;
+  enum Kind { ABORT, SOFT, DESC_ERROR, COMP_ERROR, FAULT };
+  const char* const names[] = {"abort", "soft reset", "descriptor read error", "record write error",
+                               "internal fault"};
+  for (int kind = ABORT; kind <= FAULT; ++kind) {
+    const char* what = names[kind];
+    b.start(4, 4);
+    b.ctrl_delay_max = 60;
+    uint16_t tag = uint16_t(0x900 + 0x10 * kind);
+    if (kind == COMP_ERROR) b.comp_errors = {b.comp_index};
+    b.post(make_desc(OP_ZEROIZE, 0, 0, 0, tag));
+    b.job_hold = kind != COMP_ERROR;
+    b.doorbell();
+    bool ok = b.run_until([&] { return b.job_running; }, 2000);
+    TB_CHECK(ok, "%s: job did not start", what);
+    for (int i = 0; i < 20; ++i) b.tick();
+    TB_CHECK(!b.top->o_dma_stop, "%s: DMA stop high with a job running", what);
+    size_t events = b.stop_events.size();
+    uint64_t event = 0;
+    if (kind == ABORT || kind == SOFT) {
+      b.write(REG_CTRL, kind == ABORT ? CTRL_ABORT : CTRL_SOFT_RESET);
+      event = b.last_write_cycle;
+    } else if (kind == FAULT) {
+      event = b.cycle + 7;
+      b.seq_faults = {event};
+    } else {
+      // A second fetch returns with an error while the first job runs, or the record fails
+      if (kind == DESC_ERROR) {
+        b.desc_errors = {b.fetch_index};
+        b.post(make_desc(OP_ZEROIZE, 0, 0, 0, uint16_t(tag + 1)));
+        b.doorbell();
+      }
+      b.run_until([&] { return b.stop_events.size() > events; }, 2000);
+      event = b.stop_events.empty() ? 0 : b.stop_events.back();
+      if (kind == DESC_ERROR) {
+        TB_CHECK(event == b.desc_error_cycle, "%s: event %lu, read error in %lu", what, (unsigned long)event,
+                 (unsigned long)b.desc_error_cycle);
+      }
+    }
+    // The stop from the event cycle to the end of the request, from the history of the monitor
+    uint64_t done_cycle = 0;
+    bool seen_request = false;
+    for (int i = 0; i < 2000; ++i) {
+      if (b.top->o_ctrl_valid) seen_request = true;
+      if (seen_request && b.ctrl_done_shown && done_cycle == 0) done_cycle = b.cycle;
+      b.tick();
+      if (done_cycle != 0 && b.cycle > done_cycle + 20) break;
+    }
+    std::vector<int> trace;
+    for (uint64_t c = event; c < b.cycle && c < b.stop_history.size(); ++c) trace.push_back(b.stop_history[c]);
+    TB_CHECK(b.stop_events.size() > events && b.stop_events[events] == event,
+             "%s: event in cycle %lu not seen by the monitor", what, (unsigned long)event);
+    TB_CHECK(seen_request && done_cycle > event, "%s: no request to the sequencer", what);
+    TB_CHECK(trace.size() > 2 && trace[0] == 0 && trace[1] == 1,
+             "%s: DMA stop %d in the event cycle and %d in the next", what, trace.empty() ? -1 : trace[0],
+             trace.size() < 2 ? -1 : trace[1]);
+    bool held = true;
+    for (uint64_t c = event + 1; c <= done_cycle && c - event < trace.size(); ++c) held = held && trace[c - event];
+    TB_CHECK(held, "%s: DMA stop fell before the sequencer answered in cycle %lu", what,
+             (unsigned long)done_cycle);
+    TB_CHECK(!trace.empty() && trace.back() == 0, "%s: DMA stop still high 20 cycles after the request", what);
+    b.desc_errors.clear();
+    b.comp_errors.clear();
+    b.seq_faults.clear();
+    b.job_hold = false;
+    b.ctrl_delay_max = 30;
+    if (kind == ABORT) {
+      b.wait_idle();
+      b.check_records(0, 1, 0, ST_ABORTED);
+    } else {
+      b.soft_reset();
+    }
+    TB_CHECK(!b.top->o_dma_stop, "%s: DMA stop high once idle", what);
+    b.write(REG_IRQ_STATUS, 7);
+  }
+}
+
 // A doorbell in the sweep waits for its end, and CTRL writes in the sweep are ignored
 void test_sweep(Bench& b) {
   long& tb_checks = b.tb_checks;
@@ -1298,12 +1529,18 @@ int main(int argc, char** argv) {
   test_soft_reset(b);
   test_fatal_read(b);
   test_fatal_write(b);
+  test_seq_fault(b);
+  test_dma_stop(b);
   test_sweep(b);
   test_lock(b);
   test_reset_traffic(b);
   test_count_wrap(b);
 
   TB_CHECK(b.axil.protocol_errors() == 0, "%ld AXI4-Lite protocol errors", b.axil.protocol_errors());
+  TB_CHECK(b.stop_late == 0, "%ld stop events without o_dma_stop in the next cycle", b.stop_late);
+  TB_CHECK(b.stop_dropped == 0, "%ld cycles of a control request with o_dma_stop low", b.stop_dropped);
+  TB_CHECK(b.stop_in_job == 0, "%ld jobs taken with o_dma_stop high", b.stop_in_job);
+  TB_CHECK(b.stop_events.size() > 20, "only %zu stop events seen", b.stop_events.size());
   TB_CHECK(b.gate_violations == 0, "%ld cycles of work with a clock enable low", b.gate_violations);
   std::printf("host: %lu cycles\n", (unsigned long)b.cycle);
   return tb::finish("host", tb_checks);

@@ -39,6 +39,8 @@ int main(int argc, char** argv) {
   long tb_checks = 0;
   std::mt19937_64 rng(tb::seed_from_args(argc, argv));
   auto chance = [&](int one_in) { return rng() % uint64_t(one_in) == 0; };
+  // Faults draw from their own stream, so the traffic of the other inputs is unchanged
+  std::mt19937_64 fault_rng(tb::seed_from_args(argc, argv) * 3 + 1);
   Vdhk_host_check dut;
 
   std::deque<Pending> fetches;   // descriptor reads in flight
@@ -55,6 +57,7 @@ int main(int argc, char** argv) {
   long aborts = 0;
   long soft_resets = 0;
   long fatals = 0;
+  long faults = 0;
   long jobs = 0;
 
   auto reset_state = [&]() {
@@ -221,6 +224,13 @@ int main(int argc, char** argv) {
       if (chance(500)) dut.i_slot_info = uint8_t(rng() % 256);
     }
 
+    // INTERNAL FAULTS of the sequencer, which strand every taken descriptor as FATAL does
+    dut.i_seq_fault = !in_reset && fault_rng() % 8000 == 0;
+    if (dut.i_seq_fault) {
+      ++faults;
+      era_end = true;
+    }
+
     if (era_end) {
       ++era;
       expected.clear();
@@ -234,10 +244,10 @@ int main(int argc, char** argv) {
 
   TB_CHECK(records > 1000, "only %ld records", records);
   TB_CHECK(jobs > 500, "only %ld jobs", jobs);
-  TB_CHECK(aborts > 10 && soft_resets > 10 && fatals > 5, "aborts %ld, soft resets %ld, FATAL %ld",
-           aborts, soft_resets, fatals);
-  std::printf("records %ld, jobs %ld, aborts %ld, soft resets %ld, FATAL %ld\n", records, jobs,
-              aborts, soft_resets, fatals);
+  TB_CHECK(aborts > 10 && soft_resets > 10 && fatals > 5 && faults > 5,
+           "aborts %ld, soft resets %ld, FATAL %ld, faults %ld", aborts, soft_resets, fatals, faults);
+  std::printf("records %ld, jobs %ld, aborts %ld, soft resets %ld, FATAL %ld, faults %ld\n", records, jobs,
+              aborts, soft_resets, fatals, faults);
   dut.final();
   return tb::finish(TEST_NAME, tb_checks);
 }
