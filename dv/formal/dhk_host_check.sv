@@ -209,21 +209,6 @@ module dhk_host_check
   assign ctrl_write = write_accept && write_offset == REG_CTRL && !sweep_r
       && (ctrl_soft || (write_data[CTRL_ABORT_BIT] && !fatal_r));
 
-  // DMA stop owed from the cycle after an acted-on CTRL write or a FATAL event, and STATUS.FAULT
-  // from an internal fault until the rings are rewound
-  logic stop_owed_r;
-  logic fault_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stop_owed_r <= 1'b0;
-      fault_r <= 1'b0;
-    end else begin
-      stop_owed_r <= ctrl_write || fatal_event;
-      fault_r <= (fault_r && !rewind) || i_seq_fault;
-    end
-  end
-
   // ======================================================================
   // REFERENCE COUNTS
   // ======================================================================
@@ -250,6 +235,21 @@ module dhk_host_check
 
   assign rewind   = u_dut.ctrl_finish && u_dut.ctrl_soft_r;
   assign o_rewind = rewind;
+
+  // DMA stop owed from the cycle after an acted-on CTRL write or a FATAL event, and STATUS.FAULT
+  // from an internal fault until the rings are rewound
+  logic stop_owed_r;
+  logic fault_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stop_owed_r <= 1'b0;
+      fault_r <= 1'b0;
+    end else begin
+      stop_owed_r <= ctrl_write || fatal_event;
+      fault_r <= (fault_r && !rewind) || i_seq_fault;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -284,7 +284,8 @@ module dhk_host_check
       arrive_count_r <= '0;
       record_count_r <= '0;
       soft_r <= soft_late_r || (ctrl_write && ctrl_soft);
-      fatal_r <= 1'b0;
+      // An internal fault in the last cycle of a soft reset enters FATAL again
+      fatal_r <= i_seq_fault;
       fatal_seen_r <= 1'b0;
       abort_from_r <= '0;
       abort_upto_r <= '0;

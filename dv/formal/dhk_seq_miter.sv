@@ -24,6 +24,8 @@ module dhk_seq_miter
     input logic                    i_hash_valid,
     input logic                    i_hash_equal,
     input logic                    i_ks_busy,
+    input logic                    i_dma_busy,
+    input logic                    i_unit_fault,
     input logic                    i_mk_rand_req
 );
 
@@ -36,6 +38,7 @@ module dhk_seq_miter
   logic [COPIES-1:0] ctrl_done;
   logic [COPIES-1:0] sweep_busy;
   logic [COPIES-1:0] sweep_done;
+  logic [COPIES-1:0] fault;
   unit_mask_t [COPIES-1:0] unit_en;
   logic [COPIES-1:0] ring_hold;
   logic [COPIES-1:0] dma_valid;
@@ -76,6 +79,7 @@ module dhk_seq_miter
         .o_ctrl_done       (ctrl_done[c]),
         .o_sweep_busy      (sweep_busy[c]),
         .o_sweep_done      (sweep_done[c]),
+        .o_fault           (fault[c]),
         .o_unit_en         (unit_en[c]),
         .o_ring_hold       (ring_hold[c]),
         .o_dma_cmd_valid   (dma_valid[c]),
@@ -112,6 +116,8 @@ module dhk_seq_miter
         .i_hash_valid      (i_hash_valid),
         .i_hash_equal      (i_hash_equal),
         .i_ks_busy         (i_ks_busy),
+        .i_dma_busy        (i_dma_busy),
+        .i_unit_fault      (i_unit_fault),
         .i_mk_rand_req     (i_mk_rand_req),
         .o_rand_alloc      (rand_alloc[c])
     );
@@ -129,6 +135,7 @@ module dhk_seq_miter
       assert (ctrl_done[0] == ctrl_done[1]);
       assert (sweep_busy[0] == sweep_busy[1]);
       assert (sweep_done[0] == sweep_done[1]);
+      assert (fault[0] == fault[1]);
       assert (unit_en[0] == unit_en[1]);
       assert (ring_hold[0] == ring_hold[1]);
       assert (dma_valid[0] == dma_valid[1] && dma_cmd[0] == dma_cmd[1]);
@@ -178,6 +185,7 @@ module dhk_seq_miter
       assert (g_copy[0].u_seq.xof_limit_r == g_copy[1].u_seq.xof_limit_r);
       assert (g_copy[0].u_seq.rng_es_failure_r == g_copy[1].u_seq.rng_es_failure_r);
       assert (g_copy[0].u_seq.rng_underflow_r == g_copy[1].u_seq.rng_underflow_r);
+      assert (g_copy[0].u_seq.unit_fault_r == g_copy[1].u_seq.unit_fault_r);
       assert (g_copy[0].u_seq.sweep_done_r == g_copy[1].u_seq.sweep_done_r);
       assert (g_copy[0].u_seq.issue_r == g_copy[1].u_seq.issue_r);
       assert (g_copy[0].u_seq.dma_cmd_r == g_copy[1].u_seq.dma_cmd_r);

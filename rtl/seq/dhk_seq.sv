@@ -28,6 +28,7 @@ module dhk_seq
     output logic                            o_ctrl_done,
     output logic                            o_sweep_busy,
     output logic                            o_sweep_done,
+    output logic                            o_fault,           // internal fault, to dhk_host
 
     // CLOCK ENABLES AND RING HOLD
     output unit_mask_t o_unit_en,
@@ -68,9 +69,11 @@ module dhk_seq
     input logic    i_ks_load_done,
     input logic    i_ks_key_done,
     input logic    i_ks_kb_timeout,
-    input logic    i_hash_valid,     // H(ek) check, as given to dhk_keyslot
+    input logic    i_hash_valid,      // H(ek) check, as given to dhk_keyslot
     input logic    i_hash_equal,
     input logic    i_ks_busy,
+    input logic    i_dma_busy,        // o_busy of dhk_dma, counted in the sweep
+    input logic    i_unit_fault,      // OR of the o_fault of every unit
 
     // RANDOM ALLOCATION
     input  logic        i_mk_rand_req,
@@ -132,6 +135,7 @@ module dhk_seq
   logic xof_limit_r;
   logic rng_es_failure_r;
   logic rng_underflow_r;
+  logic unit_fault_r;
   logic sweep_done_r;
   logic sweep_done_nxt;
 
@@ -206,6 +210,10 @@ module dhk_seq
     end else if (i_rng_underflow && !rng_underflow_r) begin
       error_now = 1'b1;
       error_status = ST_RNG_UNDERFLOW;
+    end else if (unit_fault_r) begin
+      // dhk_host enters FATAL on the fault, so this status never reaches a record
+      error_now = 1'b1;
+      error_status = ST_ABORTED;
     end
   end
 
@@ -213,8 +221,10 @@ module dhk_seq
   assign ks_done = i_ks_load_done || i_ks_key_done;
   assign ks_quiet = !ks_pending_r || ks_done;
   assign rng_quiet = !rng_pending_r || i_rng_done;
+  // dhk_dma zeroes its buffer after i_rst_n. Its busy counts only in the sweep, where no ring
+  // traffic can hold it.
   assign units_idle = busy_r == '0 && issue_r == '0 && !dma_pending_r && !ks_pending_r
-      && !rng_pending_r && !i_ks_busy;
+      && !rng_pending_r && !i_ks_busy && !(mode_r == MODE_SWEEP && i_dma_busy);
   // The clear program starts once every draw window has ended, because RNG_CLEAR zeroes the
   // consumer registers that a window still loads.
   assign drain_ready = busy_r == '0 && issue_r == '0 && !rng_pending_r && !draw_open;
@@ -409,7 +419,7 @@ module dhk_seq
     for (int u = 0; u < UNITS; u++) begin
       if (busy_r[u] != '0) o_unit_en[u] = 1'b1;
     end
-    if (dma_pending_r) o_unit_en[UNIT_DMA] = 1'b1;
+    if (dma_pending_r || mode_r == MODE_SWEEP) o_unit_en[UNIT_DMA] = 1'b1;
     if (rng_pending_r || draw || drew_r) o_unit_en[UNIT_RNG] = 1'b1;
     // The keyslot may be gated when an abort arrives, and it must see the abort to start
     // the zeroize of its mask.
@@ -545,6 +555,7 @@ module dhk_seq
   assign o_job_completion.status = status_r;
   assign o_sweep_busy = mode_r == MODE_SWEEP;
   assign o_sweep_done = sweep_done_r;
+  assign o_fault = unit_fault_r;
   assign o_ring_hold = mode_r == MODE_RUN && phase_r == PHASE_COMPUTE;
 
   // ======================================================================
@@ -588,6 +599,7 @@ module dhk_seq
       xof_limit_r <= 1'b0;
       rng_es_failure_r <= 1'b0;
       rng_underflow_r <= 1'b0;
+      unit_fault_r <= 1'b0;
       sweep_done_r <= 1'b0;
       issue_r <= '0;
       dma_cmd_r <= '0;
@@ -623,6 +635,7 @@ module dhk_seq
       xof_limit_r <= i_xof_limit;
       rng_es_failure_r <= i_rng_es_failure;
       rng_underflow_r <= i_rng_underflow;
+      unit_fault_r <= i_unit_fault;
       sweep_done_r <= sweep_done_nxt;
       issue_r <= issue_nxt;
       dma_cmd_r <= dma_cmd_nxt;
@@ -695,6 +708,13 @@ module dhk_seq
       program_end
   ));
 
+  a_fault_after_unit_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(i_unit_fault));
+
+  a_fault_stops_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mode_r == MODE_RUN && unit_fault_r |=> failed_r || mode_r != MODE_RUN);
+
   a_ring_hold_only_in_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_hold |-> job_active_r);
 
@@ -711,7 +731,7 @@ module dhk_seq
       if (step.window[w].load && step.window[w].draw.cbd_residues) cbd_window_load = 1'b1;
     end
     cbd_windows_owed_nxt = cbd_windows_owed_r;
-    if (issue_nxt[UNIT_CBD]) begin
+    if (issue_nxt[UNIT_CBD] && step.cbd.op != CBD_CLEAR) begin
       cbd_windows_owed_nxt = step.cbd.op == CBD_SAMPLE && step.cbd.eta3 ? 2'd2 : 2'd1;
     end
     if (fetch && step_enabled && cbd_window_load && cbd_windows_owed_nxt != '0) begin

@@ -64,6 +64,10 @@ class Packages:
                 fail("cannot evaluate %s = %s in %s (%s)" % (name, text, package, error))
         return self.values[name]
 
+    # A unit whose clear takes one cycle need not name its latency
+    def optional(self, name, default):
+        return self[name] if name in self.text else default
+
     def evaluate(self, node):
         if isinstance(node, ast.Constant) and isinstance(node.value, int):
             return node.value
@@ -142,6 +146,8 @@ DECODE_DRAWS = N + PKG["LANE_DRAW_LAST"] - PKG["LANE_DRAW_FIRST"]
 PAMS_DRAW_START = POLY_OUT - RNG_ALLOC_LEAD
 PAMS_CLEAR_ENABLE = PKG["PAMS_CLEAR_LATENCY"] + 1
 DECODE_CLEAR_ENABLE = PKG["DECODE_CLEAR_LATENCY"] + 1
+CBD_CLEAR_ENABLE = PKG.optional("CBD_CLEAR_LATENCY", 1) + 1
+XOF_CLEAR_ENABLE = PKG.optional("XOF_CLEAR_LATENCY", 1) + 1
 
 # dhk_cbd extracts in the phase-0 cycles 1, 3, 5 and so on after its command and gives
 # each coefficient 21 cycles after its extraction. Lanes 0 to 16 of an eta 3 PRF are spent
@@ -753,7 +759,9 @@ def clear_units(prog, cycle):
     prog.at(cycle, "mkeccak", MK_CLEAR_ENABLE, op="MK_CLEAR")
     prog.at(cycle, "pams", PAMS_CLEAR_ENABLE, op="PAMS_OP_CLEAR")
     prog.at(cycle, "decode", DECODE_CLEAR_ENABLE, op="DECODE_OP_CLEAR")
+    prog.at(cycle, "xof", XOF_CLEAR_ENABLE, op="XOF_CLEAR")
     prog.at(cycle, "rng", RNG_CLEAR_ENABLE, op="RNG_CLEAR")
+    prog.at(cycle, "cbd", CBD_CLEAR_ENABLE, op="CBD_CLEAR")
 
 
 def sweep():

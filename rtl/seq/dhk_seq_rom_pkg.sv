@@ -79,8 +79,8 @@ package dhk_seq_rom_pkg;
         step_at.wait_on = WAIT_IDLE;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001011110;
-        step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd2, 13'd2, 13'd2, 13'd66, 13'd0};
+        step_at.issue = 9'b011111110;
+        step_at.enable = {13'd0, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd66, 13'd0};
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -101,7 +101,9 @@ package dhk_seq_rom_pkg;
             nonce: 8'd0,
             lane_gap: 5'd0
         };
+        step_at.xof = '{op: XOF_CLEAR, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
+        step_at.cbd = '{op: CBD_CLEAR, eta3: 1'd0};
       end
       11'd1: begin
         step_at.last = 1'b0;
@@ -130,8 +132,8 @@ package dhk_seq_rom_pkg;
         step_at.wait_on = WAIT_COUNT;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
-        step_at.issue = 9'b001011110;
-        step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd2, 13'd2, 13'd2, 13'd66, 13'd0};
+        step_at.issue = 9'b011111110;
+        step_at.enable = {13'd0, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd66, 13'd0};
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -152,7 +154,9 @@ package dhk_seq_rom_pkg;
             nonce: 8'd0,
             lane_gap: 5'd0
         };
+        step_at.xof = '{op: XOF_CLEAR, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
+        step_at.cbd = '{op: CBD_CLEAR, eta3: 1'd0};
       end
       11'd3: begin
         step_at.last = 1'b1;

@@ -28,6 +28,7 @@ const char* const UNIT_NAMES[UNITS] = {"dma", "poly", "pams", "decode", "mkeccak
 enum Opcode { OP_KEYGEN = 1, OP_IMPORT = 2, OP_ENCAPS = 3, OP_DECAPS = 4, OP_ZEROIZE = 5 };
 enum Status {
   ST_OK = 0,
+  ST_ABORTED = 1,
   ST_DMA_READ = 4,
   ST_DMA_WRITE = 5,
   ST_EK_MODULUS = 6,
@@ -52,7 +53,7 @@ const char* const DMA_FORMATS[] = {"WORD",   "RAW",      "DECOMPRESS", "DECODE_C
 const char* const POLY_OPS[] = {"NTT", "INTT", "MUL", "ADD", "SUB", "NEG", "LOAD", "STORE", "CLEAR",
                                 "?",   "?",    "?",   "?",   "?",   "?",   "?"};
 const char* const MK_OPS[] = {"?", "G", "J", "PRF", "CLEAR", "?", "?", "?"};
-const char* const XOF_OPS[] = {"?", "RHO", "SAMPLE", "DRAIN", "HASH", "?", "?", "?"};
+const char* const XOF_OPS[] = {"?", "RHO", "SAMPLE", "DRAIN", "HASH", "CLEAR", "?", "?"};
 const char* const KS_OPS[] = {"NOP",      "IMPORT",  "OPEN",     "LOAD_EK",  "FILL_S",  "FILL_T",
                               "FILL_RHO", "FILL_HEK", "FILL_Z",  "COMMIT",   "DISCARD", "ZEROIZE",
                               "READ_S",   "READ_Z",  "READ_T",   "READ_RHO", "READ_HEK", "KEY_OUT"};
@@ -133,6 +134,7 @@ long cbd_busy(bool eta3) { return cbd_extraction(eta3, 255) + CBD_DONE; }
 
 // dhk_decode gives m' 35 cycles after its last coefficient, dhk_pams runs each lane
 // command until its last result is in the match flag and gives K 47 cycles after SELECT
+constexpr long SWEEP_CYCLES = 1926;  // reset sweep, the keyslot sweep of 1,925 cycles and one
 constexpr long DECODE_CYCLES = 5 + 256 + 35, PAMS_ROW = 5 + 256 + 36, PAMS_SELECT = 48;
 
 // Lane draw windows. dhk_poly gives coefficient k 5 + k cycles after POLY_STORE, a lane
@@ -623,6 +625,10 @@ class Bench {
     t.i_hash_valid = hash_at_ == cycle_;
     t.i_hash_equal = !hash_bad_;
     t.i_ks_busy = ks_busy(cycle_);
+    // dhk_dma is busy with its buffer scrub after reset, and later with ring traffic that
+    // the sequencer must not wait for
+    t.i_dma_busy = cycle_ < dma_busy_until_ || (!t.o_sweep_busy && (dma_noise_(noise_rng_) & 1));
+    t.i_unit_fault = unit_fault_at_ == cycle_;
     t.i_mk_rand_req = mk_rand_(rng_) & 1;
     // dhk_host drops its request in the cycle after the done
     if (!ctrl_done_.empty() && ctrl_done_.back() == cycle_ - 1) t.i_ctrl_valid = 0;
@@ -659,6 +665,7 @@ class Bench {
     t.i_rst_n = 1;
     reset_cycle_ = cycle_;
     busy_from(0, cycle_ + 1925);  // keyslot sweep
+    dma_busy_until_ = cycle_ + dma_scrub_;
     issues_.clear();
     dma_done_.clear();
     dma_status_.clear();
@@ -696,6 +703,9 @@ class Bench {
   bool kb_never_ = false;
   long ks_busy_until_ = 0;
   long reset_cycle_ = 0;
+  long dma_scrub_ = 100;  // buffer words zeroed by dhk_dma after reset, and a margin
+  long dma_busy_until_ = 0;
+  long unit_fault_at_ = -1;
   Injection inject_;
   long memory_latency_ = 100;
   long reseed_latency_ = 60;
@@ -713,6 +723,8 @@ class Bench {
   std::vector<long> sweep_done_;
   long sweep_busy_cycles_ = 0;
   bool ks_en_in_sweep_ = true;
+  bool dma_en_in_sweep_ = true;
+  std::vector<long> fault_;
   long rand_mismatch_ = 0;
   long hold_cycles_ = 0;
   long max_draw_ = 0;
@@ -771,7 +783,7 @@ class Bench {
         uint32_t c = t.o_cbd_cmd;
         int op = c >> 1 & 3;
         if (op == 1) return fmt("SAMPLE eta3=%d", c & 1);
-        return op == 2 ? "MESSAGE" : "?";
+        return op == 2 ? "MESSAGE" : op == 3 ? "CLEAR" : "?";
       }
       case PAMS: {
         const char* const names[] = {"BEGIN", "WIDTH", "SELECT", "CLEAR"};
@@ -833,9 +845,11 @@ class Bench {
     if (t.o_ks_abort) ks_abort_.push_back(now);
     if (t.o_ks_stop) ks_stop_.push_back(now);
     if (t.o_sweep_done) sweep_done_.push_back(now);
+    if (t.o_fault) fault_.push_back(now);
     if (t.o_sweep_busy) {
       ++sweep_busy_cycles_;
       if (!(t.o_unit_en >> KEYSLOT & 1)) ks_en_in_sweep_ = false;
+      if (!(t.o_unit_en >> DMA & 1)) dma_en_in_sweep_ = false;
     }
     if ((t.o_rand_alloc >> 7 & 1) != t.i_mk_rand_req) ++rand_mismatch_;
   }
@@ -910,6 +924,8 @@ class Bench {
   std::unique_ptr<Vdhk_seq> top_;
   std::mt19937_64 rng_;
   std::uniform_int_distribution<int> mk_rand_{0, 1};
+  std::mt19937_64 noise_rng_{7};
+  std::uniform_int_distribution<int> dma_noise_{0, 1};
   long cycle_ = 0;
   int dma_index_ = 0;
   bool import_open_ = false;
@@ -927,6 +943,7 @@ class Bench {
     ctrl_done_.clear();
     ks_abort_.clear();
     ks_stop_.clear();
+    fault_.clear();
     hold_cycles_ = 0;
     dma_index_ = 0;
   }
@@ -961,6 +978,7 @@ long enable_length(const Issue& issue) {
     case DECODE:
       return starts("START") ? DECODE_CYCLES : 2;
     case CBD:
+      if (starts("CLEAR")) return 2;
       return cbd_busy(s.find("eta3=1") != std::string::npos) + 1;
     case RNG:
       return starts("CLEAR") ? 2 : 0;
@@ -1015,6 +1033,7 @@ void check_enables(Bench& b, const ParamSet& p, const char* name) {
       if (issue.text == "HASH") length = hash_latency(p) + 1;
       // rho comes from the keyslot in pairs of words, or from the G register in key generation
       else if (issue.text == "RHO") length = b.opcode_ == OP_KEYGEN ? 6 : 9;
+      else if (issue.text == "CLEAR") length = 2;
       else length = issue.text.rfind("SAMPLE", 0) == 0 ? 263 : 259;
     }
     if (issue.unit == DMA) {
@@ -1233,7 +1252,7 @@ void check_draws(Bench& b, const char* name) {
     if (issue.unit == KEYSLOT && t.rfind("FILL_S", 0) == 0) mark(3u << 1, c + 5, c + 260);
     if (issue.unit == KEYSLOT && t.rfind("FILL_Z", 0) == 0) mark(1u << 3, c, c + 7);
     // CBD: every phase-0 cycle up to 10 after the last extraction, skipping the eta 3 pause
-    if (issue.unit == CBD) {
+    if (issue.unit == CBD && t != "CLEAR") {
       bool eta3 = t.find("eta3=1") != std::string::npos;
       for (long k = 0; k < 256; ++k) {
         long e = c + cbd_extraction(eta3, k);
@@ -1382,7 +1401,8 @@ const char* op_name(int opcode) {
 // Clear commands after an error or a control request, in issue order
 void check_clear(Bench& b, size_t from, bool target, const char* name) {
   std::vector<std::string> want = {"dma ABORT",    "poly " + poly_text("CLEAR"), "pams CLEAR",
-                                   "decode CLEAR", "mkeccak CLEAR",              "rng CLEAR"};
+                                   "decode CLEAR", "mkeccak CLEAR",              "xof CLEAR",
+                                   "rng CLEAR",    "cbd CLEAR"};
   if (target) want.push_back("keyslot DISCARD region=" + std::string("*"));
   std::vector<std::string> got;
   for (size_t i = from; i < b.issues_.size(); ++i) {
@@ -1407,18 +1427,61 @@ void run_sweep(Bench& b) {
   b.clear_records();
   for (long i = 0; i < 3000 && b.sweep_done_.empty(); ++i) b.step();
   TB_CHECK(b.sweep_done_.size() == 1, "sweep: %zu sweep done pulses", b.sweep_done_.size());
-  bool sweep_ok = b.issues_.size() == 5;
-  const int sweep_units[5] = {POLY, PAMS, DECODE, MKECCAK, RNG};
-  for (size_t i = 0; sweep_ok && i < 5; ++i) {
+  bool sweep_ok = b.issues_.size() == 7;
+  const int sweep_units[7] = {POLY, PAMS, DECODE, MKECCAK, XOF, RNG, CBD};
+  for (size_t i = 0; sweep_ok && i < 7; ++i) {
     sweep_ok = b.issues_[i].unit == sweep_units[i] && b.issues_[i].cycle == b.reset_cycle_ + 1 &&
                b.issues_[i].text.find("CLEAR") != std::string::npos;
   }
-  TB_CHECK(sweep_ok, "sweep: poly, pams, decode, mkeccak and rng clears expected in the first cycle");
+  TB_CHECK(sweep_ok, "sweep: poly, pams, decode, mkeccak, xof, rng and cbd clears expected in the first cycle");
+  // The sweep length of the seq notes, from the first cycle with i_rst_n high as cycle 0
+  long length = b.sweep_done_.empty() ? -1L : b.sweep_done_[0] - b.reset_cycle_;
+  TB_CHECK(length == SWEEP_CYCLES && length <= 2048, "sweep: done in cycle %ld, expected %ld", length,
+           SWEEP_CYCLES);
+  TB_CHECK(b.dma_en_in_sweep_, "sweep: DMA clock enable low during the sweep");
   TB_CHECK(!b.sweep_done_.empty() && b.sweep_done_[0] == b.ks_busy_until_ + 1,
            "sweep: done at %ld, keyslot sweep ends at %ld", b.sweep_done_.empty() ? -1L : b.sweep_done_[0],
            b.ks_busy_until_);
   TB_CHECK(b.ks_en_in_sweep_, "sweep: keyslot clock enable low during the sweep");
   TB_CHECK(!b.top().o_job_ready || !b.sweep_done_.empty(), "sweep: job port ready during the sweep");
+}
+
+// A buffer scrub of dhk_dma that outlasts the keyslot sweep holds the sweep until it ends
+void sweep_waits_for_dma(Bench& b) {
+  b.dma_scrub_ = 2000;
+  b.reset();
+  b.clear_records();
+  b.sweep_done_.clear();
+  b.dma_en_in_sweep_ = true;
+  for (long i = 0; i < 3000 && b.sweep_done_.empty(); ++i) b.step();
+  TB_CHECK(b.sweep_done_.size() == 1 && b.sweep_done_[0] == b.dma_busy_until_ + 1,
+           "long scrub: sweep done at %ld, DMA busy until %ld", b.sweep_done_.empty() ? -1L : b.sweep_done_[0],
+           b.dma_busy_until_);
+  TB_CHECK(b.dma_en_in_sweep_, "long scrub: DMA clock enable low during the sweep");
+  b.dma_scrub_ = 100;
+}
+
+// An internal fault with no job running, and one in the clear program of an abort, only
+// pulses o_fault
+void idle_faults(Bench& b) {
+  b.clear_records();
+  b.unit_fault_at_ = b.cycle() + 3;
+  for (int i = 0; i < 60; ++i) b.step();
+  TB_CHECK(b.fault_.size() == 1 && b.fault_[0] == b.unit_fault_at_ + 1, "idle fault: %zu pulses, first at %ld",
+           b.fault_.size(), b.fault_.empty() ? -1L : b.fault_[0]);
+  TB_CHECK(b.issues_.empty() && b.job_done_.empty() && b.ctrl_done_.empty(), "idle fault: sequencer acted");
+
+  b.clear_records();
+  b.top().i_ctrl_valid = 1;
+  b.unit_fault_at_ = b.cycle() + 4;
+  for (int i = 0; i < 600 && b.ctrl_done_.empty(); ++i) b.step();
+  for (int i = 0; i < 4; ++i) b.step();
+  TB_CHECK(b.fault_.size() == 1 && b.fault_[0] == b.unit_fault_at_ + 1, "fault in clear: %zu pulses",
+           b.fault_.size());
+  TB_CHECK(b.ctrl_done_.size() == 1 && b.job_done_.empty(), "fault in clear: %zu control done pulses",
+           b.ctrl_done_.size());
+  check_clear(b, 0, false, "fault in clear");
+  b.unit_fault_at_ = -1;
 }
 
 void normal_jobs(Bench& b) {
@@ -1487,6 +1550,7 @@ struct ErrorCase {
   long ks_abort_after;  // cycles after the job start for an abort
   long xof_limit_after;
   bool kb_timeout;
+  long fault_after = -1;  // cycles after the job start for an internal fault
 };
 
 void error_jobs(Bench& b) {
@@ -1515,6 +1579,13 @@ void error_jobs(Bench& b) {
       {OP_KEYGEN, 1, "write error on ek", ST_DMA_WRITE, -3, -1, false, -1, -1, false},
       {OP_KEYGEN, 2, "residue underflow", ST_RNG_UNDERFLOW, -1, 3000, false, -1, -1, false},
       {OP_KEYGEN, 0, "abort in compute", -1, -1, -1, false, 2000, -1, false},
+      // dhk_host answers an internal fault with FATAL, whose request reaches the sequencer
+      // three cycles after the unit reported the fault
+      {OP_DECAPS, 2, "internal fault in compute", ST_ABORTED, -1, -1, false, -1, -1, false, 2000},
+      {OP_IMPORT, 1, "internal fault in load", ST_ABORTED, -1, -1, false, -1, -1, false, 60},
+      {OP_ENCAPS, 0, "internal fault in output", ST_ABORTED, -1, -1, false, -1, -1, false, 7800},
+      {OP_KEYGEN, 1, "internal fault and FATAL", -1, -1, -1, false, 3003, -1, false, 3000},
+      {OP_DECAPS, 1, "internal fault and FATAL", -1, -1, -1, false, 603, -1, false, 600},
   };
   for (const ErrorCase& e : cases) {
     Job job = make_job(e.opcode, e.pset, 2, e.kb_timeout ? 1 : 0, 0x5A00);
@@ -1529,6 +1600,7 @@ void error_jobs(Bench& b) {
     b.rng_error_at_ = e.rng_after >= 0 ? start + e.rng_after : -1;
     b.rng_error_status_ = e.status;
     long abort_at = e.ks_abort_after > 0 ? start + e.ks_abort_after : -1;
+    b.unit_fault_at_ = e.fault_after >= 0 ? start + e.fault_after : -1;
     bool abort_in_wait = e.ks_abort_after == 0;
     long accept = run_job(b, job, 40000, [&](long now) {
       if (abort_in_wait && abort_at < 0) {
@@ -1590,6 +1662,13 @@ void error_jobs(Bench& b) {
       }
     }
     b.rng_error_at_ = -1;
+    if (e.fault_after >= 0) {
+      TB_CHECK(b.fault_.size() == 1 && b.fault_[0] == b.unit_fault_at_ + 1, "%s: %zu fault pulses, first at %ld",
+               name.c_str(), b.fault_.size(), b.fault_.empty() ? -1L : b.fault_[0]);
+    } else {
+      TB_CHECK(b.fault_.empty(), "%s: fault pulse without a fault", name.c_str());
+    }
+    b.unit_fault_at_ = -1;
     if (abort_at >= 0) {
       TB_CHECK(b.job_done_.empty(), "%s: completion reported for an aborted job", name.c_str());
       TB_CHECK(b.ctrl_done_.size() == 1, "%s: %zu control done pulses", name.c_str(), b.ctrl_done_.size());
@@ -1747,6 +1826,7 @@ int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   Bench b(seed);
   run_sweep(b);
+  idle_faults(b);
   normal_jobs(b);
   zeroize_job(b);
   error_jobs(b);
@@ -1763,6 +1843,7 @@ int main(int argc, char** argv) {
            b.job_status_.empty() ? -1 : b.job_status_[0]);
   b.rng_error_at_ = -1;
   b.xof_limit_from_ = -1;
+  sweep_waits_for_dma(b);
   std::printf("largest allocation in one cycle: %ld bits\n", b.max_draw_);
   TB_CHECK(b.max_draw_ <= 768, "allocation above 768 bits");
   return tb::finish("seq", tb_checks);
