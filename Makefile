@@ -17,7 +17,7 @@ CXXFLAGS := -O2 $(CXX_COMMON)
 VFLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Werror-USERFATAL -Wno-lint -Wno-style -O3 -f $(CURDIR)/rtl/lint/waivers.f
 
-.PHONY: all ci lint elab test formal mutants coverage soak seq-rom seq-enables clean
+.PHONY: all ci lint elab test formal mutants coverage soak seq-rom seq-enables seq-stop-bound clean
 all: lint elab test
 
 # MICROCODE
@@ -38,6 +38,11 @@ seq-rom: $(BUILD)/seq_rom/dhk_seq_rom_pkg.sv
 # Enabled cycles of every unit in one job of every program, the table in doc/architecture.rst
 seq-enables:
 	@python3 $(SEQ_ROM_GEN) --enables
+
+# Abort-to-record bound of every program and the longest compute stretches, the tables in
+# doc/interface.rst and doc/units/dhk_seq.rst
+seq-stop-bound:
+	@python3 $(SEQ_ROM_GEN) --stop-bound
 
 $(BUILD)/lint/seq_rom.ok: $(BUILD)/seq_rom/dhk_seq_rom_pkg.sv $(SEQ_ROM)
 	@mkdir -p $(dir $@)

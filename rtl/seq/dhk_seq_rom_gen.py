@@ -788,7 +788,7 @@ def clear():
 def steps_of(prog):
     steps = []
     window_free = [0] * WINDOWS  # cycle from which a window may be loaded, in segment time
-    for segment in prog.segments:
+    for segment_index, segment in enumerate(prog.segments):
         window_free = [0 if free is not None and free >= 0 else free for free in window_free]
         cycles = sorted({c[0] for c in segment.commands} | {d[0] for d in segment.draws}
                         | set(segment.closes) | {0})
@@ -835,7 +835,7 @@ def steps_of(prog):
                 fail("%s-%d: draw window held past RNG_CLEAR in cycle %d"
                      % (prog.name, prog.pset, cycle))
             step = dict(phase=segment.phase, wait=wait, delay=delay, cond=conds.pop(),
-                        units=units, windows=windows,
+                        units=units, windows=windows, segment=segment_index, cycle=cycle,
                         links={l for c in commands for l in c[5]} | {l for d in draws for l in d[3]})
             # Long waits are split into empty steps
             while step["delay"] > DELAY_MAX:
@@ -843,7 +843,8 @@ def steps_of(prog):
                 step["delay"] = DELAY_MAX
                 steps.append(step)
                 step = dict(phase=segment.phase, wait=wait, delay=rest, cond="COND_ALWAYS",
-                            units={}, windows={}, links=set())
+                            units={}, windows={}, links=set(), segment=segment_index,
+                            cycle=step["cycle"] + DELAY_MAX)
             steps.append(step)
 
     # A delay of 0 counts down from the top of the delay range in dhk_seq
@@ -1042,6 +1043,184 @@ def cycles_of(prog):
                if segment.phase == "PHASE_COMPUTE" and segment.wait is None)
 
 
+# STOP BOUND
+# Cycles from the acceptance of an abort (cycle 0) to the first cycle of o_axi_awvalid of the
+# ABORTED record of the running job, for an abort with an empty zeroize mask, no descriptor
+# fetch outstanding, and memory that takes every address and beat at once and answers each
+# read burst (first beat) and each write burst (response) L cycles after its address or last
+# beat. A time is a pair (cycles, multiple of L), and a maximum of two pairs is bounded by the
+# pair of their maxima, which holds for every L.
+HOST_REQUEST = 2  # CTRL write to i_ctrl_valid of dhk_seq
+HOST_RECORD = 3  # o_ctrl_done to the record address, through ctrl_finish and the record request
+HOST_DONE_RECORD = 2  # o_job_done to the record address
+DMA_ABORT_DONE = 2  # DMA_ABORT to its o_done with nothing in flight
+DMA_WIPE = PKG.optional("DMA_WIPE_CYCLES", PKG["BUFFER_WORDS"])  # secret words of an IMPORT
+# A load or write of B beats is done within B + margin + L cycles of its command, which covers
+# the address, burst and buffer pipelines of dhk_dma
+DMA_LOAD_MARGIN = 8
+DMA_WRITE_MARGIN = 12
+RNG_ABORT_END = PKG["WARMUP_CYCLES"] + PKG["FILL_CYCLES"] + 2  # a reseed past its last word
+PART_BYTES = dict(PART_C=lambda p: 32 * (p["du"] * p["k"] + p["dv"]),
+                  PART_EK=lambda p: 384 * p["k"] + 32, PART_DK_S=lambda p: 384 * p["k"],
+                  PART_DK_EK=lambda p: 384 * p["k"] + 32, PART_DK_HZ=lambda p: 64)
+
+
+def later(*times):
+    return (max(t[0] for t in times), max(t[1] for t in times))
+
+
+def plus(time, cycles):
+    return (time[0] + cycles, time[1])
+
+
+def dma_done(prog, issue, fields):
+    op = fields["op"]
+    p = PSETS[prog.pset]
+    if op in ("DMA_LOAD", "DMA_WRITE", "DMA_STORE_K"):
+        beats = 2 if op == "DMA_STORE_K" else PART_BYTES[fields["part"]](p) // 16
+        margin = DMA_LOAD_MARGIN if op == "DMA_LOAD" else DMA_WRITE_MARGIN
+        return (issue[0] + beats + margin, issue[1] + 1)
+    done = done_cycle(0, "dma", fields)
+    if done is None:
+        fail("%s-%d: no done cycle for %s" % (prog.name, prog.pset, op))
+    return plus(issue, done)
+
+
+# Runs the program from the issue cycle of step p, with the request reaching dhk_seq in that
+# cycle (time (0, 0)), and returns the issue time of every later step and its end.
+def walk(prog, steps, p, last):
+    issue = {p: (0, 0)}
+    ends = {}
+    # Commands issued earlier in the segment of p keep their listing offsets
+    placed = []
+    for i in range(p):
+        if steps[i]["segment"] == steps[p]["segment"]:
+            placed.append((i, (steps[i]["cycle"] - steps[p]["cycle"], 0)))
+    for i in range(p, last + 1):
+        step = steps[i]
+        placed.append((i, issue[i]))
+        if i == last and last + 1 < len(steps):
+            break
+        wait = step["wait"]
+        if wait == "WAIT_COUNT":
+            end = plus(issue[i], step["delay"] - 1)
+        else:
+            awaited = None
+            unit = dict(WAIT_DMA="dma", WAIT_RNG="rng", WAIT_KEYSLOT="keyslot").get(wait)
+            for j, at in placed:
+                command = steps[j]["units"].get(unit)
+                if command and command[3] == 0:
+                    awaited = (command, at)
+            event = plus(issue[i], 1)
+            if wait == "WAIT_DMA" and awaited:
+                event = dma_done(prog, awaited[1], awaited[0][2])
+            elif wait == "WAIT_RNG" and awaited:
+                # o_rng_abort ends a draw that waits on the source, but not the warm-up and fill
+                event = plus(later(awaited[1], (0, 0)), RNG_ABORT_END)
+            elif wait == "WAIT_KEYSLOT" and awaited:
+                # o_ks_abort in cycle 0 ends the wait on any command issued by then
+                if awaited[1][0] > 0 or awaited[1][1] > 0:
+                    done = done_cycle(0, "keyslot", awaited[0][2])
+                    if done is None:
+                        fail("%s-%d: keyslot wait after the request" % (prog.name, prog.pset))
+                    event = plus(awaited[1], done)
+                else:
+                    event = (1, 0)
+            elif wait == "WAIT_IDLE":
+                for j, at in placed:
+                    for command in steps[j]["units"].values():
+                        event = later(event, plus(at, command[3]))
+            end = later(plus(issue[i], 1), event)
+        ends[i] = end
+        if i + 1 < len(steps):
+            issue[i + 1] = plus(end, 1)
+    return issue, ends, placed
+
+
+# The clear program after a stop in cycle stop, from the drain to the record address
+def after_stop(prog, steps, placed, stop, clear_idle):
+    drain = plus(stop, 1)
+    dma_last = (0, 0)
+    for j, at in placed:
+        step = steps[j]
+        if plus(at, 0) > stop:
+            continue
+        for unit, command in step["units"].items():
+            if command[3]:
+                drain = later(drain, plus(at, command[3]))
+            elif unit == "dma":
+                dma_last = later(dma_last, dma_done(prog, at, command[2]))
+            elif unit == "rng":
+                drain = later(drain, plus(later(at, (0, 0)), RNG_ABORT_END))
+        for length, _ in step["windows"].values():
+            if length:
+                drain = later(drain, plus(at, length))
+    wipe = DMA_WIPE if prog.name == "IMPORT" else 0
+    abort_done = later(plus(drain, 2 + DMA_ABORT_DONE + wipe), plus(dma_last, 2))
+    idle = plus(abort_done, 1 + clear_idle)
+    if prog.name in ("IMPORT", "KEYGEN"):
+        idle = later(idle, plus(abort_done, 2 + KS_FREE["ZEROIZE"]))
+    return plus(idle, HOST_RECORD)
+
+
+# Worst stop of a program: over every pair of barriers the request reaches dhk_seq just after
+# the first is fetched and the job stops at the second, and after the last barrier the job
+# runs to its end and completes.
+def stop_bound(prog, steps, clear_idle):
+    barriers = [i for i, step in enumerate(steps) if step["barrier"]]
+    worst = {}
+    stretch = None
+    for index, p in enumerate(barriers):
+        last = barriers[index + 1] if index + 1 < len(barriers) else len(steps) - 1
+        issue, ends, placed = walk(prog, steps, p, last)
+        if index + 1 < len(barriers):
+            b = barriers[index + 1]
+            stop = plus(issue[b], -1)
+            record = after_stop(prog, steps, [x for x in placed if x[0] < b], stop, clear_idle)
+        else:
+            record = plus(ends[len(steps) - 1], HOST_DONE_RECORD)
+        total = plus(record, HOST_REQUEST)
+        if total[1] > 1:
+            fail("%s-%d: stop wait with two memory transfers" % (prog.name, prog.pset))
+        worst[total[1]] = max(worst.get(total[1], 0), total[0])
+        if steps[p]["phase"] == "PHASE_COMPUTE" and index + 1 < len(barriers):
+            b = barriers[index + 1]
+            length = steps[b]["cycle"] - steps[p]["cycle"] if steps[b]["segment"] == steps[p]["segment"] else None
+            if length is not None and (stretch is None or length > stretch[1]):
+                stretch = (steps[p]["cycle"], length, p)
+    return worst, stretch
+
+
+def stop_table(programs, starts):
+    clear = [prog for prog in programs if prog.name == "CLEAR"][0]
+    clear_idle = max(c[3] for c in clear.segments[-1].commands if c[4] == "COND_ALWAYS")
+    bounds = [["Program", "Fixed", "With L"]]
+    stretches = [["Program", "Start", "Cycles", "pc_r"]]
+    for prog in programs:
+        if prog.name in ("SWEEP", "CLEAR"):
+            continue
+        worst, stretch = stop_bound(prog, prog.steps, clear_idle)
+        name = prog.name if prog.name == "ZEROIZE" else "%s-%d" % (prog.name, prog.pset)
+        fixed = worst.get(0, 0)
+        with_l = worst.get(1)
+        bounds.append([name, "{:,}".format(fixed),
+                       "-" if with_l is None else "{:,} + L".format(with_l)])
+        if stretch:
+            stretches.append([name, "{:,}".format(stretch[0]), "{:,}".format(stretch[1]),
+                              str(starts[id(prog)] + stretch[2])])
+    return rst_table(bounds) + "\n" + rst_table(stretches)
+
+
+def rst_table(rows):
+    widths = [max(len(row[column]) for row in rows) for column in range(len(rows[0]))]
+    rule = "  ".join("=" * width for width in widths)
+    lines = [rule, "  ".join(cell.ljust(width) for cell, width in zip(rows[0], widths)).rstrip(), rule]
+    for row in rows[1:]:
+        lines.append("  ".join(cell.ljust(width) for cell, width in zip(row, widths)).rstrip())
+    lines.append(rule)
+    return "\n".join(lines) + "\n"
+
+
 # SYSTEMVERILOG
 DMA_FIELDS = [("op", "DMA_LOAD"), ("part", "PART_C"), ("addr", "ADDR_IN"), ("format", "FMT_WORD"),
               ("width", 4), ("word", 7), ("count", 9), ("dest", "DEST_NONE")]
@@ -1091,7 +1270,8 @@ def emit(programs, out):
         poly_channels(prog)
         stretch_enables(prog)
         starts.append((prog, len(entries)))
-        entries.extend(steps_of(prog))
+        prog.steps = steps_of(prog)
+        entries.extend(prog.steps)
     addr_w = max(1, (len(entries) - 1).bit_length())
     lines = [
         "// Generated by rtl/seq/dhk_seq_rom_gen.py (make seq-rom) from its program listing and the unit"
@@ -1193,6 +1373,14 @@ def main():
     # empty table for make to take as up to date
     table = io.StringIO()
     emit(programs, table)
+    if sys.argv[1] == "--stop-bound":
+        starts = {}
+        address = 0
+        for prog in programs:
+            starts[id(prog)] = address
+            address += len(prog.steps)
+        sys.stdout.write(stop_table(programs, starts))
+        return
     with open(sys.argv[1], "w") as out:
         out.write(table.getvalue())
     for prog in programs:

@@ -1819,6 +1819,60 @@ void residue_window_stops(Bench& b) {
   }
 }
 
+// STOP AT THE LONGEST STRETCH
+// An abort whose request reaches the sequencer in the compute cycle where the longest
+// barrier-free stretch starts waits the whole stretch. From the stop-bound table of the
+// interface specification, o_ctrl_done comes Fixed - 5 cycles after the request (two cycles
+// from the CTRL write to the request, three from o_ctrl_done to the record address), plus the
+// three cycles by which the DMA stand-in answers DMA_ABORT later than dhk_dma. The DECAPS
+// stretch sets the bound of its program, and for the others the stop must come within it.
+void stretch_stops(Bench& b) {
+  struct StretchCase {
+    int opcode, pset;
+    long start, cycles, fixed;
+  };
+  const StretchCase cases[] = {
+      {OP_DECAPS, 0, 798, 1464, 1779},   {OP_DECAPS, 1, 1064, 2548, 2839}, {OP_DECAPS, 2, 1330, 3394, 3471},
+      {OP_ENCAPS, 0, 2253, 1060, 1136},  {OP_ENCAPS, 1, 2567, 1334, 1410}, {OP_ENCAPS, 2, 3331, 1607, 1683},
+      {OP_KEYGEN, 0, 277, 1043, 1503},   {OP_KEYGEN, 1, 4048, 1104, 1501}, {OP_KEYGEN, 2, 5305, 1377, 1774},
+  };
+  const long stand_in_abort = 3;
+  for (const StretchCase& c : cases) {
+    std::string name = fmt("%s-%d abort at the longest stretch", op_name(c.opcode), c.pset);
+    Job job = make_job(c.opcode, c.pset, 1, 0, 0x7900);
+    long compute = -1;
+    long request = -1;
+    long accept = run_job(b, job, 40000, [&](long now) {
+      if (compute < 0 && b.top().o_ring_hold) {
+        compute = now;
+        request = compute + c.start;
+      }
+      if (now == request) b.top().i_ctrl_valid = 1;
+    });
+    b.top().i_ctrl_valid = 0;
+    TB_CHECK(request >= 0 && b.ctrl_done_.size() == 1 && b.job_done_.empty(), "%s: no abort", name.c_str());
+    if (b.ctrl_done_.empty() || request < 0) continue;
+    long done = b.ctrl_done_[0] - request;
+    long bound = c.fixed - 5 + stand_in_abort;
+    // The last command of the job comes before the barrier that ends the stretch
+    long last_job = -1;
+    size_t matched = 0;
+    check_listing(b, listing_of(job), accept + 2, name.c_str(), &matched, true);
+    if (matched > 0) last_job = b.issues_[matched - 1].cycle - compute;
+    TB_CHECK(last_job >= c.start && last_job < c.start + c.cycles, "%s: last command in compute cycle %ld",
+             name.c_str(), last_job);
+    if (c.opcode == OP_DECAPS) {
+      TB_CHECK(done == bound, "%s: control done %ld cycles after the request, bound gives %ld", name.c_str(), done,
+               bound);
+    } else {
+      TB_CHECK(done <= bound && done >= c.cycles, "%s: control done %ld cycles after the request, bound %ld",
+               name.c_str(), done, bound);
+    }
+    std::printf("%s: control done %ld cycles after the request\n", name.c_str(), done);
+    check_clear(b, matched, c.opcode == OP_KEYGEN, name.c_str());
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1832,6 +1886,7 @@ int main(int argc, char** argv) {
   error_jobs(b);
   lane_window_stops(b);
   residue_window_stops(b);
+  stretch_stops(b);
 
   // A flag left set by an earlier job is not a new error
   b.rng_error_at_ = b.cycle();
