@@ -419,6 +419,11 @@ STATUS
      - SWEEP
      - 1
      - the reset sweep is running
+   * - 3
+     - FAULT
+     - 0
+     - FATAL was entered on an internal fault (see `FATAL`_), clear outside
+       FATAL
    * - 7:4
      - QUEUED
      - 0
@@ -872,7 +877,7 @@ zeroize mask names it.
 The job is committed when its completion record is issued with status OK. Its
 key may be loaded into the slot before then, but any event that lands before
 the commit (an error, an abort, a soft reset, or FATAL from a descriptor
-fetch) leaves the slot zeroized and empty, and so does a write error on the
+fetch or an internal fault) leaves the slot zeroized and empty, and so does a write error on the
 record itself. An abort or soft reset after the commit keeps the slot, and
 the record says OK. STATUS.SLOT_VALID can therefore be read as 1 between the
 end of the output phase and the record, and software must judge the slot by
@@ -891,10 +896,15 @@ Output commit
   job's outputs has been received and, under the key-bus policy, the offer has
   been taken or withdrawn.
 * A job that fails before its K burst writes no K.
-* A K burst that has started always finishes. If an abort, a soft reset or
-  ``i_rst_n`` lands after it started, a whole K can be in memory under an
-  ABORTED record, or under no record at all. Software must treat K as
-  delivered only when the record says OK.
+* An abort, a soft reset or FATAL takes effect in a cycle T: the cycle its
+  CTRL write is accepted, or the cycle of the FATAL event. A K burst whose
+  ``o_axi_awvalid`` was first asserted in cycle T or earlier completes, because
+  AXI does not let a valid address be withdrawn. A K burst whose
+  ``o_axi_awvalid`` was not asserted by cycle T never asserts it, so that K is
+  not written at all.
+* A whole K can therefore be in memory under an ABORTED record, or under no
+  record at all after a soft reset, FATAL or ``i_rst_n``. Software must treat
+  K as delivered only when the record says OK.
 
 Ordering and shared resources
 -----------------------------
@@ -959,8 +969,9 @@ An abort takes effect in the cycle its CTRL write is accepted and applies to
 every descriptor taken by then. Descriptors taken afterwards run normally.
 
 * The running job stops and its working state is cleared. Bursts already
-  issued complete, and a K burst that has started finishes, so K is either
-  fully written or not written at all. A key-bus offer is withdrawn.
+  issued complete. A K burst is written only under the rule of `Output
+  commit`_, so K is either fully written or not written at all. A key-bus
+  offer is withdrawn.
 * The running job and every queued job then complete in ring order as
   ABORTED. A job whose record burst has already been issued is not covered,
   and its record keeps its status, OK included.
@@ -972,6 +983,45 @@ every descriptor taken by then. Descriptors taken afterwards run normally.
   never partly erased, although its record says ABORTED.
 * An abort with no job taken only zeroizes the named slots. They are empty
   within 2,048 cycles of the CTRL write.
+* A stopped job leaves no byte of s-hat or z in any engine buffer outside the
+  keyslots once its record has been written. The same holds for a soft reset
+  once STATUS.BUSY falls, and for FATAL once the stopped job has been cleared.
+
+The running job stops at the next point of its program where no stream is
+open, so the time to its record depends on where the abort lands. The table
+bounds that time for every program. Cycle 0 is the cycle in which the CTRL
+write is accepted, and the bound is the last cycle in which
+``o_axi_awvalid`` of the ABORTED record of the running job can first be
+asserted. It holds for an abort with an empty zeroize mask and no descriptor
+fetch outstanding, with memory that takes every address and beat at once and
+answers every read burst (first beat) and every write burst (response) L
+cycles after its address or last beat. The bound is the larger of the two
+columns. The fixed column covers stops in the compute phase and in any stretch
+without a memory transfer, and the other column stops that wait for one load
+or write. The figures are printed by ``make seq-stop-bound`` from the program
+listing.
+
+===========  =====  =========
+Program      Fixed  With L
+===========  =====  =========
+ZEROIZE      390    -
+IMPORT-512   721    1,002 + L
+IMPORT-768   721    1,262 + L
+IMPORT-1024  790    1,522 + L
+DECAPS-512   1,779  133 + L
+DECAPS-768   2,839  153 + L
+DECAPS-1024  3,471  183 + L
+ENCAPS-512   1,136  137 + L
+ENCAPS-768   1,410  159 + L
+ENCAPS-1024  1,683  187 + L
+KEYGEN-512   1,503  460 + L
+KEYGEN-768   1,501  484 + L
+KEYGEN-1024  1,774  508 + L
+===========  =====  =========
+
+The abort that waits longest in the compute phase lands at the start of the
+longest stretch without a stopping point, given for each program in the
+``dhk_seq`` unit notes. In DECAPS that stop sets the fixed bound.
 
 Soft reset
 ----------
@@ -982,7 +1032,8 @@ counts (DESC_TAIL, DESC_HEAD, COMP_HEAD, COMP_COUNT) return to zero, FATAL is
 left, and STATUS.BUSY falls. DESC_BASE, DESC_SIZE, COMP_BASE, COMP_SIZE,
 IRQ_ENABLE, IRQ_STATUS, KEYBUS_TIMEOUT and KEYBUS_LOCK keep their values.
 Keyslots are kept except as listed for abort. The first register access and
-doorbell after STATUS.BUSY falls are handled normally.
+doorbell after STATUS.BUSY falls are handled normally. STATUS.FAULT falls
+with FATAL.
 
 A record burst issued before the soft reset still completes. It sets
 IRQ_STATUS.DONE (and ERROR if its status is not OK), and COMP_COUNT then
@@ -991,13 +1042,23 @@ returns to zero with the other counts.
 FATAL
 -----
 
-A read error on a descriptor fetch, or a write error on a completion record,
-puts the engine in FATAL.
+These events put the engine in FATAL:
 
-* The running job stops as for an abort, bursts already issued complete and a
-  started K burst finishes. A key-bus offer is withdrawn.
+* a read error on a descriptor fetch,
+* a write error on a completion record,
+* an internal fault: a command of the sequencer that reaches a unit while the
+  unit is busy and cannot take it, or a draw of fresh random bits from the
+  random number generator while it holds no completed reseed. STATUS.FAULT is
+  set together with STATUS.FATAL.
+
+In FATAL:
+
+* The running job stops as for an abort and bursts already issued complete.
+  A K burst is written only under the rule of `Output commit`_, with T the
+  cycle of the FATAL event. A key-bus offer is withdrawn.
 * No further records are written and no further descriptors are taken. The
-  pending descriptors get no record and STATUS.QUEUED reads zero.
+  running job and the pending descriptors get no record and STATUS.QUEUED
+  reads zero.
 * Keyslots are kept, except the target of an IMPORT, KEYGEN or ZEROIZE that
   had passed its descriptor checks and is not yet committed, which is
   zeroized. After a write error on the record of such a job, its target is
@@ -1009,7 +1070,9 @@ puts the engine in FATAL.
   ``i_rst_n``. After a fetch error DESC_TAIL is ahead of DESC_HEAD, and the
   same holds while software leaves DESC_TAIL there.
 
-Only a soft reset or ``i_rst_n`` leaves FATAL.
+Only a soft reset or ``i_rst_n`` leaves FATAL. A soft reset returns every unit
+to its idle state, including a unit left busy by an internal fault, so no
+``i_rst_n`` is needed to recover.
 
 Reset
 -----
@@ -1030,9 +1093,11 @@ While ``i_rst_n`` is low:
 
 After ``i_rst_n`` is released, every register has its reset value, every
 keyslot is empty and KEYBUS_LOCK is clear. The engine then runs the sweep,
-which writes zero to every word of the keyslot stores, the polynomial banks
-and every working register that holds shares. STATUS.SWEEP is set while it runs. The sweep takes
-a fixed number of cycles, at most 2,048.
+which writes zero to every word of the keyslot stores, the polynomial banks,
+the memory buffer and every working register that holds shares. STATUS.SWEEP
+is set while it runs. The sweep has a fixed length. Counting the first cycle
+with ``i_rst_n`` high as cycle 0, STATUS.SWEEP reads 0 from cycle 1,927 on,
+which is within the limit of 2,048 cycles.
 
 The AXI4-Lite port accepts accesses from the first cycle after reset, the
 sweep included. A doorbell written during the sweep is recorded and acted on
@@ -1057,7 +1122,7 @@ clock-gate wrapper.
        soft reset is being carried out
    * - ``dhk_dma``
      - by ``dhk_host`` while a descriptor fetch or a record write is
-       outstanding, and by ``dhk_seq`` during a job
+       outstanding, and by ``dhk_seq`` during a job, a clear and the sweep
    * - every other unit
      - by ``dhk_seq`` only, as each program step requires
 

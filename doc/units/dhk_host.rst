@@ -83,11 +83,23 @@ Abort, soft reset and FATAL
   error has already left with its status, so it counts as being written. Its entry is
   not marked aborted and its slot is kept. The record and the slot therefore agree in
   every cycle alignment, which a_record_slot_agree checks.
-* A descriptor read error or a record write error sets FATAL and raises an abort,
-  whose zeroize mask is empty apart from the slot named above. No further fetch, dispatch or record follows, and once the
+* A descriptor read error, a record write error or i_seq_fault sets FATAL and raises an
+  abort, whose zeroize mask is empty apart from the slot named above. i_seq_fault also sets
+  STATUS.FAULT, which clears with FATAL at the end of a soft reset. A fault in the last
+  cycle of a soft reset enters FATAL again. No further fetch, dispatch or record follows, and once the
   abort ends the queue is emptied without records.
 * A second request while one is in progress waits and runs after it. CTRL writes in
   the sweep, and an ABORT in FATAL, are ignored.
+
+DMA stop
+--------
+
+o_dma_stop goes to i_stop of dhk_dma, which keeps a K burst off the bus once it is high. It
+is a register, set in the cycle after an accepted CTRL write with ABORT or SOFT_RESET or a
+FATAL event, because each of these queues a control request or finds one active. It stays
+high while a request is queued or active, which covers the whole stop up to i_ctrl_done and
+the end of the operation, and falls in the cycle after the last one ends. No job is offered
+while it is high. An ABORT ignored in FATAL raises no stop, since no job runs then.
 
 Ports
 -----
@@ -124,6 +136,8 @@ o_ctrl_soft_reset      out   logic             The request is a soft reset
 o_ctrl_zeroize         out   logic [3:0]       Keyslots to zeroize
 i_ctrl_done            in    logic             dhk_seq finished the request, one cycle
 i_sweep_done           in    logic             Reset sweep finished, one cycle
+i_seq_fault            in    logic             Internal fault (o_fault of dhk_seq), FATAL
+o_dma_stop             out   logic             Stop of the K burst, to i_stop of dhk_dma
 i_seq_dma_en           in    logic             dhk_seq wants dhk_dma clocked
 o_seq_clk_en           out   logic             Clock enable of dhk_seq
 o_dma_clk_en           out   logic             Clock enable of dhk_dma
@@ -183,4 +197,12 @@ rules of the interface specification, coded in the test. It covers:
   ABORTED record (or none, for FATAL) and a mask that names the slot, and a stop in or
   after the take cycle an OK record and an empty mask,
 * i_rst_n in mid-traffic followed by an access in the first cycle after reset,
+* an internal fault with a job running and four queued (FATAL, FAULT, no record, the
+  sequencer request), a second fault in FATAL, a fault with no job taken, a soft reset out
+  of each, and FAULT left clear by a descriptor read error,
+* o_dma_stop for an abort, a soft reset, a descriptor read error, a record write error and
+  an internal fault, each from a running job: low in the cycle of the event, high from the
+  next until the sequencer stand-in answers, and low again 20 cycles later. A monitor checks
+  in every test that each such event raises the stop in the next cycle, that the stop is
+  high while a request is active and that no job is taken with it high,
 * that no stand-in acts while its clock enable is low.
