@@ -186,6 +186,7 @@ module dhk_seq_miter
       assert (g_copy[0].u_seq.rng_es_failure_r == g_copy[1].u_seq.rng_es_failure_r);
       assert (g_copy[0].u_seq.rng_underflow_r == g_copy[1].u_seq.rng_underflow_r);
       assert (g_copy[0].u_seq.unit_fault_r == g_copy[1].u_seq.unit_fault_r);
+      assert (g_copy[0].u_seq.fault_r == g_copy[1].u_seq.fault_r);
       assert (g_copy[0].u_seq.sweep_done_r == g_copy[1].u_seq.sweep_done_r);
       assert (g_copy[0].u_seq.issue_r == g_copy[1].u_seq.issue_r);
       assert (g_copy[0].u_seq.dma_cmd_r == g_copy[1].u_seq.dma_cmd_r);

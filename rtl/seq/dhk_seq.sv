@@ -136,6 +136,7 @@ module dhk_seq
   logic rng_es_failure_r;
   logic rng_underflow_r;
   logic unit_fault_r;
+  logic fault_r;  // rise of i_unit_fault
   logic sweep_done_r;
   logic sweep_done_nxt;
 
@@ -210,7 +211,7 @@ module dhk_seq
     end else if (i_rng_underflow && !rng_underflow_r) begin
       error_now = 1'b1;
       error_status = ST_RNG_UNDERFLOW;
-    end else if (unit_fault_r) begin
+    end else if (fault_r) begin
       // dhk_host enters FATAL on the fault, so this status never reaches a record
       error_now = 1'b1;
       error_status = ST_ABORTED;
@@ -555,7 +556,7 @@ module dhk_seq
   assign o_job_completion.status = status_r;
   assign o_sweep_busy = mode_r == MODE_SWEEP;
   assign o_sweep_done = sweep_done_r;
-  assign o_fault = unit_fault_r;
+  assign o_fault = fault_r;
   assign o_ring_hold = mode_r == MODE_RUN && phase_r == PHASE_COMPUTE;
 
   // ======================================================================
@@ -600,6 +601,7 @@ module dhk_seq
       rng_es_failure_r <= 1'b0;
       rng_underflow_r <= 1'b0;
       unit_fault_r <= 1'b0;
+      fault_r <= 1'b0;
       sweep_done_r <= 1'b0;
       issue_r <= '0;
       dma_cmd_r <= '0;
@@ -635,7 +637,9 @@ module dhk_seq
       xof_limit_r <= i_xof_limit;
       rng_es_failure_r <= i_rng_es_failure;
       rng_underflow_r <= i_rng_underflow;
+      // A unit gated after a dropped command holds its o_fault, so only the rise counts
       unit_fault_r <= i_unit_fault;
+      fault_r <= i_unit_fault && !unit_fault_r;
       sweep_done_r <= sweep_done_nxt;
       issue_r <= issue_nxt;
       dma_cmd_r <= dma_cmd_nxt;
@@ -709,11 +713,15 @@ module dhk_seq
   ));
 
   a_fault_after_unit_fault :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(i_unit_fault));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(
+      i_unit_fault
+  ) && !$past(
+      unit_fault_r
+  ));
 
   a_fault_stops_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      mode_r == MODE_RUN && unit_fault_r |=> failed_r || mode_r != MODE_RUN);
+      mode_r == MODE_RUN && fault_r |=> failed_r || mode_r != MODE_RUN);
 
   a_ring_hold_only_in_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ring_hold |-> job_active_r);

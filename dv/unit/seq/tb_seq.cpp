@@ -628,7 +628,7 @@ class Bench {
     // dhk_dma is busy with its buffer scrub after reset, and later with ring traffic that
     // the sequencer must not wait for
     t.i_dma_busy = cycle_ < dma_busy_until_ || (!t.o_sweep_busy && (dma_noise_(noise_rng_) & 1));
-    t.i_unit_fault = unit_fault_at_ == cycle_;
+    t.i_unit_fault = unit_fault_at_ >= 0 && cycle_ >= unit_fault_at_ && cycle_ < unit_fault_at_ + unit_fault_len_;
     t.i_mk_rand_req = mk_rand_(rng_) & 1;
     // dhk_host drops its request in the cycle after the done
     if (!ctrl_done_.empty() && ctrl_done_.back() == cycle_ - 1) t.i_ctrl_valid = 0;
@@ -706,6 +706,7 @@ class Bench {
   long dma_scrub_ = 100;  // buffer words zeroed by dhk_dma after reset, and a margin
   long dma_busy_until_ = 0;
   long unit_fault_at_ = -1;
+  long unit_fault_len_ = 1;  // a gated unit holds its o_fault
   Injection inject_;
   long memory_latency_ = 100;
   long reseed_latency_ = 60;
@@ -1470,6 +1471,14 @@ void idle_faults(Bench& b) {
   TB_CHECK(b.fault_.size() == 1 && b.fault_[0] == b.unit_fault_at_ + 1, "idle fault: %zu pulses, first at %ld",
            b.fault_.size(), b.fault_.empty() ? -1L : b.fault_[0]);
   TB_CHECK(b.issues_.empty() && b.job_done_.empty() && b.ctrl_done_.empty(), "idle fault: sequencer acted");
+
+  // A fault held over several cycles, as from a unit gated after the dropped command, is one
+  b.clear_records();
+  b.unit_fault_at_ = b.cycle() + 3;
+  b.unit_fault_len_ = 6;
+  for (int i = 0; i < 60; ++i) b.step();
+  TB_CHECK(b.fault_.size() == 1 && b.fault_[0] == b.unit_fault_at_ + 1, "held fault: %zu pulses", b.fault_.size());
+  b.unit_fault_len_ = 1;
 
   b.clear_records();
   b.top().i_ctrl_valid = 1;
