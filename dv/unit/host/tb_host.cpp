@@ -244,6 +244,7 @@ class Bench {
   bool w_have = false;
   uint32_t aw_addr_seen = 0;
   uint32_t w_data_seen = 0;
+  uint32_t w_strb_seen = 0;
   bool fatal_model = false;  // a FATAL event since the last soft reset
   std::vector<uint64_t> stop_events;  // cycles T of every event the stop must follow
   uint64_t stop_due = 0;  // cycle T + 1 of the last event, 0 for none
@@ -311,11 +312,12 @@ class Bench {
     if (w) {
       w_have = true;
       w_data_seen = top->i_axil_wdata;
+      w_strb_seen = top->i_axil_wstrb;
     }
     if ((aw || w) && aw_have && w_have) {
       aw_have = false;
       w_have = false;
-      bool full = top->i_axil_wstrb == 0xF;
+      bool full = w_strb_seen == 0xF;
       last_write_cycle = cycle;
       last_write_addr = aw_addr_seen;
       last_write_data = w_data_seen;
@@ -1298,7 +1300,11 @@ void test_dma_stop(Bench& b) {
     size_t events = b.stop_events.size();
     uint64_t event = 0;
     if (kind == ABORT || kind == SOFT) {
-      b.write(REG_CTRL, kind == ABORT ? CTRL_ABORT : CTRL_SOFT_RESET);
+      // The write takes effect with its second half, here the data of the abort and the
+      // address of the soft reset
+      auto order = kind == ABORT ? tb::AxilDriver<Vdhk_host>::Order::ADDRESS_FIRST
+                                 : tb::AxilDriver<Vdhk_host>::Order::DATA_FIRST;
+      b.write(REG_CTRL, kind == ABORT ? CTRL_ABORT : CTRL_SOFT_RESET, OKAY, 0xF, order);
       event = b.last_write_cycle;
     } else if (kind == FAULT) {
       event = b.cycle + 7;
