@@ -457,13 +457,13 @@ module dhk_host
   end
 
   assign o_ctrl_valid = ctrl_active_r && !ctrl_seq_done_r;
+  assign o_ctrl_soft_reset = ctrl_soft_r;
+  assign o_ctrl_zeroize = ctrl_zeroize_r;
 
   // DMA STOP
   // Every abort, soft reset and FATAL event queues a control request or finds one active, so
   // the stop is high from the cycle after it until the last request has ended.
   assign o_dma_stop = dma_stop_r;
-  assign o_ctrl_soft_reset = ctrl_soft_r;
-  assign o_ctrl_zeroize = ctrl_zeroize_r;
 
   always_comb begin
     desc_base_nxt = desc_base_r;
@@ -606,7 +606,6 @@ module dhk_host
       retire_ptr_nxt = retire_ptr_r + 1'b1;
       comp_count_nxt = comp_count_r + 1'b1;
     end
-
 
     // Control operations
     if (ctrl_start) begin
