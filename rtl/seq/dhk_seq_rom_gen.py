@@ -1053,7 +1053,7 @@ def cycles_of(prog):
 HOST_REQUEST = 2  # CTRL write to i_ctrl_valid of dhk_seq
 HOST_RECORD = 3  # o_ctrl_done to the record address, through ctrl_finish and the record request
 HOST_DONE_RECORD = 2  # o_job_done to the record address
-DMA_ABORT_DONE = 2  # DMA_ABORT to its o_done with nothing in flight
+DMA_ABORT_DONE = PKG.optional("DMA_ABORT_LATENCY", 2)  # DMA_ABORT to o_done, nothing in flight
 DMA_WIPE = PKG.optional("DMA_WIPE_CYCLES", PKG["BUFFER_WORDS"])  # secret words of an IMPORT
 # A load or write of B beats is done within B + margin + L cycles of its command, which covers
 # the address, burst and buffer pipelines of dhk_dma
