@@ -21,6 +21,7 @@ module dhk_rng_miter
   // OUTPUTS OF BOTH COPIES
   logic [COPIES-1:0] busy;
   logic [COPIES-1:0] done;
+  logic [COPIES-1:0] fault;
   logic [COPIES-1:0] es_ready;
   logic [COPIES-1:0] es_failure;
   logic [COPIES-1:0] underflow;
@@ -45,6 +46,7 @@ module dhk_rng_miter
         .i_cmd          (i_cmd),
         .o_busy         (busy[c]),
         .o_done         (done[c]),
+        .o_fault        (fault[c]),
         .i_abort        (i_abort),
         .i_es_valid     (i_es_valid),
         .o_es_ready     (es_ready[c]),
@@ -85,6 +87,7 @@ module dhk_rng_miter
       && g_copy[0].u_rng.group_r == g_copy[1].u_rng.group_r
       && g_copy[0].u_rng.group_word_r == g_copy[1].u_rng.group_word_r
       && g_copy[0].u_rng.cbd_tail_r == g_copy[1].u_rng.cbd_tail_r
+      && g_copy[0].u_rng.seeded_r == g_copy[1].u_rng.seeded_r
       && g_copy[0].u_rng.u_residue.count_r == g_copy[1].u_rng.u_residue.count_r
       && g_copy[0].u_rng.u_cbd.cbd_pending_r == g_copy[1].u_rng.u_cbd.cbd_pending_r
       && g_copy[0].u_rng.u_cbd.cbd_count_r == g_copy[1].u_rng.u_cbd.cbd_count_r
@@ -99,6 +102,7 @@ module dhk_rng_miter
 
   `DHK_MITER_EQUAL(a_same_busy, busy[0] == busy[1])
   `DHK_MITER_EQUAL(a_same_done, done[0] == done[1])
+  `DHK_MITER_EQUAL(a_same_fault, fault[0] == fault[1])
   `DHK_MITER_EQUAL(a_same_es_ready, es_ready[0] == es_ready[1])
   `DHK_MITER_EQUAL(a_same_es_failure, es_failure[0] == es_failure[1])
   `DHK_MITER_EQUAL(a_same_underflow, underflow[0] == underflow[1])

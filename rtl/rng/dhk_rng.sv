@@ -9,6 +9,7 @@ module dhk_rng
     input  rng_cmd_t                         i_cmd,
     output logic                             o_busy,
     output logic                             o_done,
+    output logic                             o_fault,          // command or draw dropped
     input  logic                             i_abort,          // job stopping on a request
     // Entropy source
     input  logic                             i_es_valid,
@@ -83,8 +84,13 @@ module dhk_rng
   logic seed_valid_r;
   logic seed_valid_nxt;
   logic pair_r;  // SECRET of two seeds
+  logic seeded_r;  // the instances hold the state of a completed reseed
+  logic fault_r;
 
   logic cmd_accept;
+  logic clear;
+  logic cmd_slip;
+  logic reseed_done;
   logic draw_abort;
   logic es_take;
   logic es_error;
@@ -97,6 +103,11 @@ module dhk_rng
   assign idle = (state_r == ST_IDLE);
   assign fill = (state_r == ST_FILL);
   assign cmd_accept = i_cmd_valid && idle;
+  // RNG_CLEAR is taken in any state. Any other command that finds the unit busy is dropped
+  // and reported.
+  assign clear = i_cmd_valid && i_cmd.op == RNG_CLEAR;
+  assign cmd_slip = i_cmd_valid && !idle && i_cmd.op != RNG_CLEAR;
+  assign reseed_done = fill && cycle_r == 6'(FILL_CYCLES - 1);
   assign draw_abort = i_abort && (state_r == ST_RESEED || state_r == ST_SECRET);
   // Ready is gated with the reset so that no word is taken before the state is known, and
   // with the abort so that an aborted job takes no further word.
@@ -106,7 +117,7 @@ module dhk_rng
   assign es_take = o_es_ready && i_es_valid && !i_es_error;
   assign reseed_last = (state_r == ST_RESEED) && es_take &&
       (word_r == WORD_COUNT_W'(RESEED_WORDS - 1));
-  assign load = reseed_last;
+  assign load = reseed_last && !clear;
   assign secret_last = pair_r ? WORD_COUNT_W'(PAIR_WORDS - 1) : WORD_COUNT_W'(SECRET_WORDS - 1);
 
   always_comb begin
@@ -175,6 +186,16 @@ module dhk_rng
 
       default: state_nxt = ST_IDLE;
     endcase
+
+    // The clear ends any command, so the clear program never waits on the source
+    if (clear) begin
+      state_nxt = ST_IDLE;
+      word_nxt = '0;
+      cycle_nxt = '0;
+      done_nxt = 1'b1;
+      es_failure_nxt = 1'b0;
+      seed_valid_nxt = 1'b0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -208,7 +229,7 @@ module dhk_rng
   logic reseed_clear;
 
   assign reseed_full  = {i_es_data, reseed_r};
-  assign reseed_clear = load || (cmd_accept && i_cmd.op == RNG_CLEAR) || draw_abort;
+  assign reseed_clear = load || clear || draw_abort;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -237,7 +258,7 @@ module dhk_rng
   assign group_end = pair_r ? GROUP_WORD_W'(2 * SEED_WORDS) : GROUP_WORD_W'(SEED_WORDS);
   assign seed_take = state_r == ST_SECRET && es_take;
   assign seed_keep = group_word_r != group_end;
-  assign seed_clear = (cmd_accept && i_cmd.op != RNG_RESEED)
+  assign seed_clear = (cmd_accept && i_cmd.op != RNG_RESEED) || clear
       || (state_r == ST_SECRET && es_error) || draw_abort;
 
   always_ff @(posedge i_clk) begin
@@ -245,7 +266,7 @@ module dhk_rng
       pair_r <= 1'b0;
       group_r <= '0;
       group_word_r <= '0;
-    end else if (cmd_accept) begin
+    end else if (cmd_accept || clear) begin
       pair_r <= i_cmd.op == RNG_SECRET && i_cmd.pair;
       group_r <= '0;
       group_word_r <= '0;
@@ -280,9 +301,26 @@ module dhk_rng
   assign o_seed = seed_r;
   assign o_seed_second = seed_second_r;
 
+  // SEEDED STATE
+  // After a reset, an entropy error, a clear or a reseed that did not complete, the
+  // instances hold no usable state (zero after a reset, the last job's state otherwise).
+  // A draw is then refused, so no consumer register or residue takes that keystream.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seeded_r <= 1'b0;
+    end else if ((cmd_accept && i_cmd.op == RNG_RESEED) || clear || es_error) begin
+      seeded_r <= 1'b0;
+    end else if (reseed_done) begin
+      seeded_r <= 1'b1;
+    end
+  end
+
   // ALLOCATION
   // Consumers take consecutive keystream bits in a fixed order, the masked Keccak first, so
   // each instance only advances by the blocks that the enabled consumers cover.
+  logic draw_request;
+  logic draw_open;
+  logic draw_refused;
   logic draw;
   logic residue_draw;
   logic chunk_draw;
@@ -309,12 +347,15 @@ module dhk_rng
   logic [BLOCK_COUNT_W-1:0] blocks_a;
   logic [BLOCK_COUNT_W-1:0] blocks_b;
 
-  assign draw = idle && (i_alloc != '0);
-  assign residue_draw = idle && (i_alloc.residues != 2'd0);
+  assign draw_request = i_alloc != '0;
+  assign draw_open = idle && seeded_r;
+  assign draw_refused = draw_request && !draw_open;
+  assign draw = draw_open && draw_request;
+  assign residue_draw = draw_open && (i_alloc.residues != 2'd0);
   assign chunk_draw = residue_draw || fill;
 
   // A CBD draw takes chunks in its own cycle and the next, so 24 chunks feed every 18 residues.
-  assign cbd_draw = idle && i_alloc.cbd_residues;
+  assign cbd_draw = draw_open && i_alloc.cbd_residues;
   assign cbd_fill = fill && (cycle_r < 6'(CBD_FILL_CYCLES));
   assign cbd_chunk_draw = cbd_draw || (idle && cbd_tail_r) || cbd_fill;
 
@@ -327,11 +368,11 @@ module dhk_rng
   end
 
   assign consumer_load = '{
-          mkeccak: idle && i_alloc.mkeccak,
-          pams: idle && i_alloc.pams,
-          decode: idle && i_alloc.decode,
-          cbd: idle && i_alloc.cbd,
-          keyslot: idle && i_alloc.keyslot
+          mkeccak: draw_open && i_alloc.mkeccak,
+          pams: draw_open && i_alloc.pams,
+          decode: draw_open && i_alloc.decode,
+          cbd: draw_open && i_alloc.cbd,
+          keyslot: draw_open && i_alloc.keyslot
       };
 
   assign width_mkeccak = consumer_load.mkeccak ? OFFSET_W'(RAND_W_MKECCAK) : '0;
@@ -401,10 +442,8 @@ module dhk_rng
   assign stream_chunks = CHUNK_BITS'(steer(stream, consumer_load, '1));
 
   // CONSUMER REGISTERS
-  logic clear;
   logic reseed_accept;
 
-  assign clear = cmd_accept && i_cmd.op == RNG_CLEAR;
   assign reseed_accept = cmd_accept && i_cmd.op == RNG_RESEED;
 
   dhk_rng_consumer u_consumer (
@@ -463,6 +502,17 @@ module dhk_rng
   end
 
   assign o_rng_underflow = underflow_r;
+
+  // FAULT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_r <= 1'b0;
+    end else begin
+      fault_r <= cmd_slip || draw_refused;
+    end
+  end
+
+  assign o_fault = fault_r;
 
   // BIT COUNTERS
 `ifndef SYNTHESIS
@@ -537,10 +587,25 @@ module dhk_rng
   a_block_table :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != ST_WARMUP |-> {blocks_b, blocks_a} == {blocks_b_sum, blocks_a_sum});
-  a_no_draw_while_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !idle |-> i_alloc == '0);
-  a_cmd_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> idle);
+  // A command or a draw that the unit cannot take is reported on o_fault
+  c_draw_while_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) !idle && draw_request);
+  c_command_while_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip);
+  a_fault_on_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip || draw_refused |=> o_fault);
+  a_fault_only_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(
+      cmd_slip || draw_refused
+  ));
+  a_no_load_unseeded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !seeded_r |-> consumer_load == '0 && pop == 2'd0 && !cbd_draw);
+  a_seeded_by_reseed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(seeded_r) |-> $past(reseed_done));
+  a_clear_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clear |-> ##RNG_CLEAR_LATENCY !o_busy && !seeded_r);
   a_still_without_draw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       idle && !draw && !cbd_tail_r && !i_cmd_valid |=> $stable(

@@ -399,6 +399,305 @@ void underflow_in_reseed_cycle(Bench& b) {
   TB_CHECK(assertions(b) == fired, "assertion fired around the reseed");
   restart(b);
 }
+
+// SEEDED STATE
+// Without a completed reseed the instances hold zero (after a reset) or the state of the
+// last job, so a draw must load nothing, advance neither instance and raise o_fault once.
+// Each allocation below is one cycle, followed by idle cycles in which o_fault must stay low.
+void refused_draws(Bench& b, const char* where) {
+  std::vector<Alloc> draws(7);
+  for (int c = 0; c < 5; ++c) draws[c].use[c] = true;
+  draws[5].residues = 3;
+  draws[5].use[0] = true;
+  draws[6].cbd_residues = true;
+  draws[6].use[3] = true;
+  for (size_t d = 0; d < draws.size(); ++d) {
+    std::vector<uint32_t> before = outputs(b);
+    uint32_t res_valid = b.top.o_res_valid;
+    uint64_t loaded = b.loaded();
+    uint64_t generated = b.generated();
+    bool underflow = b.top.o_rng_underflow;
+    b.top.i_alloc = draws[d].pack();
+    b.step();
+    b.top.i_alloc = 0;
+    int pulses = b.top.o_fault;
+    for (int i = 0; i < 4; ++i) {
+      b.step();
+      pulses += b.top.o_fault;
+    }
+    TB_CHECK(pulses == 1, "%s: draw %zu gave %d fault pulses", where, d, pulses);
+    TB_CHECK(outputs(b) == before && b.top.o_res_valid == res_valid,
+             "%s: draw %zu changed a consumer output", where, d);
+    TB_CHECK(b.loaded() == loaded && b.generated() == generated,
+             "%s: draw %zu moved the keystream (%lu loaded, %lu generated)", where, d,
+             b.loaded() - loaded, b.generated() - generated);
+    TB_CHECK(b.top.o_rng_underflow == underflow, "%s: draw %zu changed o_rng_underflow", where, d);
+  }
+}
+
+void unseeded_after_reset(Bench& b) {
+  tb::begin_case("rng", "unseeded_after_reset");
+  long fired = assertions(b);
+  b.reset();
+  b.model = rngtb::Model();
+  refused_draws(b, "after reset");
+  // A reseed accepted in a cycle with a draw takes that draw from the unseeded state too
+  Alloc a;
+  a.use[4] = true;
+  a.residues = 2;
+  std::vector<uint32_t> before = outputs(b);
+  std::array<uint32_t, 10> words;
+  for (auto& w : words) w = static_cast<uint32_t>(b.rng());
+  b.top.i_alloc = a.pack();
+  b.command(1);
+  b.top.i_alloc = 0;
+  TB_CHECK(b.top.o_fault && outputs(b) == before, "draw beside the first reseed was not refused");
+  b.feed(std::vector<uint32_t>(words.begin(), words.end()), tb_checks);
+  b.model.seed(words);
+  while (b.top.o_busy) b.step();
+  for (int i = 0; i < rngtb::kFillCycles; ++i) b.model.fill_cycle();
+  int pulses = 0;
+  for (int i = 0; i < 500; ++i) {
+    b.draw(b.random_alloc(), tb_checks);
+    pulses += b.top.o_fault;
+  }
+  TB_CHECK(pulses == 0, "after reset: %d fault pulses from draws after a good reseed", pulses);
+  check_counters(b, "after reset");
+  TB_CHECK(assertions(b) == fired, "assertion fired around unseeded draws after reset");
+}
+
+void unseeded_after_error(Bench& b) {
+  tb::begin_case("rng", "unseeded_after_error");
+  long fired = assertions(b);
+  for (int op : {1, 2}) {
+    restart(b);
+    for (int i = 0; i < 100; ++i) b.draw(b.random_alloc(), tb_checks);
+    while (b.model.cbd_tail) b.draw(Alloc{}, tb_checks);
+    b.draw(Alloc{}, tb_checks);
+    std::vector<uint32_t> words(op == 1 ? 10 : 26, 0x3C3C3C3C);
+    b.command(op);
+    b.feed(words, tb_checks, 4);
+    TB_CHECK(b.top.o_es_failure, "no o_es_failure after an error in command %d", op);
+    b.step();
+    refused_draws(b, op == 1 ? "after an error in RNG_RESEED" : "after an error in RNG_SECRET");
+    b.reseed(tb_checks);
+    TB_CHECK(!b.top.o_es_failure, "o_es_failure kept after the next reseed");
+    int pulses = 0;
+    for (int i = 0; i < 500; ++i) {
+      b.draw(b.random_alloc(), tb_checks);
+      pulses += b.top.o_fault;
+    }
+    TB_CHECK(pulses == 0, "after an error: %d fault pulses from draws after a good reseed", pulses);
+  }
+  TB_CHECK(assertions(b) == fired, "assertion fired around unseeded draws after an error");
+}
+
+void unseeded_after_abort(Bench& b) {
+  tb::begin_case("rng", "unseeded_after_abort");
+  long fired = assertions(b);
+  for (int taken_words : {0, 5, 9}) {
+    restart(b);
+    for (int i = 0; i < 100; ++i) b.draw(b.random_alloc(), tb_checks);
+    while (b.model.cbd_tail) b.draw(Alloc{}, tb_checks);
+    b.draw(Alloc{}, tb_checks);
+    b.command(1);
+    for (int w = 0; w < taken_words; ++w) {
+      b.top.i_es_valid = 1;
+      b.top.i_es_data = static_cast<uint32_t>(b.rng());
+      b.step();
+    }
+    b.top.i_es_valid = 0;
+    b.top.i_abort = 1;
+    b.step();
+    TB_CHECK(b.top.o_done && !b.top.o_busy, "aborted reseed after %d words did not end", taken_words);
+    b.step();
+    refused_draws(b, "after an aborted reseed");
+    b.top.i_abort = 0;
+    b.reseed(tb_checks);
+    int pulses = 0;
+    for (int i = 0; i < 500; ++i) {
+      b.draw(b.random_alloc(), tb_checks);
+      pulses += b.top.o_fault;
+    }
+    TB_CHECK(pulses == 0, "after an abort: %d fault pulses from draws after a good reseed", pulses);
+  }
+  TB_CHECK(assertions(b) == fired, "assertion fired around unseeded draws after an abort");
+}
+
+// RNG_CLEAR ends the seeded state as well, since no program draws between its closing clear
+// and the reseed of the next job
+void unseeded_after_clear(Bench& b) {
+  tb::begin_case("rng", "unseeded_after_clear");
+  long fired = assertions(b);
+  restart(b);
+  for (int i = 0; i < 100; ++i) b.draw(b.random_alloc(), tb_checks);
+  while (b.model.cbd_tail) b.draw(Alloc{}, tb_checks);
+  b.draw(Alloc{}, tb_checks);
+  b.command(3);
+  TB_CHECK(!b.top.o_fault, "RNG_CLEAR raised o_fault");
+  b.step();
+  refused_draws(b, "after RNG_CLEAR");
+  TB_CHECK(assertions(b) == fired, "assertion fired around unseeded draws after a clear");
+  restart(b);
+}
+
+// COMMAND SLIP
+// A command that meets a busy unit is dropped with one o_fault pulse. The command under way
+// must finish as if the second one had not come.
+int fault_pulses(Bench& b, int cycles) {
+  int pulses = 0;
+  for (int i = 0; i < cycles; ++i) {
+    b.step();
+    pulses += b.top.o_fault;
+  }
+  return pulses;
+}
+
+void command_slip(Bench& b) {
+  tb::begin_case("rng", "command_slip");
+  long fired = assertions(b);
+  restart(b);
+  for (int i = 0; i < 100; ++i) b.draw(b.random_alloc(), tb_checks);
+  while (b.model.cbd_tail) b.draw(Alloc{}, tb_checks);
+  b.draw(Alloc{}, tb_checks);
+
+  // RNG_SECRET and RNG_RESEED in the words, the warm-up and the fill of a reseed
+  for (int at : {3, 10, 11, 30}) {
+    std::array<uint32_t, 10> words;
+    for (auto& w : words) w = static_cast<uint32_t>(b.rng());
+    b.command(1);
+    int pulses = 0;
+    size_t next = 0;
+    for (int cycle = 0; cycle < 200 && !b.top.o_done; ++cycle) {
+      bool slip = cycle == at;
+      b.top.i_cmd_valid = slip;
+      b.top.i_cmd = (at % 2) ? 1 : 2 | 4;
+      b.top.i_es_valid = !slip && next < words.size();
+      b.top.i_es_data = next < words.size() ? words[next] : 0;
+      b.top.eval();
+      TB_CHECK(!slip || b.top.o_busy, "slip at %d found the unit idle", at);
+      bool take = b.top.i_es_valid && b.top.o_es_ready;
+      b.step();
+      next += take;
+      pulses += b.top.o_fault;
+    }
+    b.top.i_cmd_valid = 0;
+    b.top.i_es_valid = 0;
+    pulses += fault_pulses(b, 3);
+    TB_CHECK(pulses == 1, "slip at cycle %d of a reseed: %d fault pulses", at, pulses);
+    TB_CHECK(!b.top.o_busy && next == 10 && !b.top.o_seed_valid && seeds_zero(b),
+             "slip at cycle %d changed the reseed", at);
+    b.model.seed(words);
+    for (int i = 0; i < rngtb::kFillCycles; ++i) b.model.fill_cycle();
+    for (int i = 0; i < 300; ++i) b.draw(b.random_alloc(), tb_checks);
+    check_counters(b, "slip in a reseed");
+  }
+
+  // RNG_RESEED and RNG_SECRET in the words of a secret draw
+  for (int at : {0, 8, 25}) {
+    std::vector<uint32_t> words(26);
+    for (auto& w : words) w = static_cast<uint32_t>(b.rng());
+    b.command(2);
+    int pulses = 0;
+    size_t next = 0;
+    for (int cycle = 0; cycle < 200 && !b.top.o_done; ++cycle) {
+      bool slip = static_cast<int>(next) == at && b.top.i_cmd_valid == 0 && pulses == 0;
+      b.top.i_cmd_valid = slip;
+      b.top.i_cmd = (at % 2) ? 2 : 1;
+      b.top.i_es_valid = next < words.size();
+      b.top.i_es_data = next < words.size() ? words[next] : 0;
+      b.top.eval();
+      bool take = b.top.i_es_valid && b.top.o_es_ready;
+      b.step();
+      next += take;
+      pulses += b.top.o_fault;
+    }
+    b.top.i_cmd_valid = 0;
+    b.top.i_es_valid = 0;
+    TB_CHECK(b.top.o_seed_valid, "secret draw with a slip at word %d gave no seed", at);
+    for (int s = 0; s < 3; ++s) {
+      for (int w = 0; w < 8; ++w) {
+        TB_CHECK(b.top.o_seed[8 * s + w] == words[9 * s + w], "slip at word %d: seed share %d word %d",
+                 at, s, w);
+      }
+    }
+    pulses += fault_pulses(b, 3);
+    TB_CHECK(pulses == 1, "slip at word %d of a secret draw: %d fault pulses", at, pulses);
+    for (int i = 0; i < 300; ++i) b.draw(b.random_alloc(), tb_checks);
+    check_counters(b, "slip in a secret draw");
+  }
+
+  // A draw while a reseed runs is refused with the unseeded state
+  {
+    std::vector<uint32_t> before = outputs(b);
+    uint64_t loaded = b.loaded();
+    b.command(1);
+    Alloc a;
+    a.use[1] = true;
+    a.residues = 1;
+    b.top.i_alloc = a.pack();
+    b.step();
+    b.top.i_alloc = 0;
+    int pulses = b.top.o_fault + fault_pulses(b, 3);
+    TB_CHECK(pulses == 1, "draw in a reseed: %d fault pulses", pulses);
+    TB_CHECK(outputs(b) == before && b.loaded() == loaded, "draw in a reseed loaded a register");
+    b.command(3);
+    b.step();
+  }
+  TB_CHECK(assertions(b) == fired, "assertion fired around a command slip");
+}
+
+// CLEAR WHILE BUSY
+// RNG_CLEAR ends a reseed in its words, its warm-up or its fill and a secret draw, with the
+// unit idle in the next cycle, no fault, zero seeds and no further word taken. A reseed
+// after it gives the model's stream.
+void clear_while_busy(Bench& b) {
+  tb::begin_case("rng", "clear_while_busy");
+  long fired = assertions(b);
+  restart(b);
+  for (int trial = 0; trial < 6; ++trial) {
+    for (int i = 0; i < 100; ++i) b.draw(b.random_alloc(), tb_checks);
+    while (b.model.cbd_tail) b.draw(Alloc{}, tb_checks);
+    b.draw(Alloc{}, tb_checks);
+    int op = trial < 4 ? 1 : 2;
+    int at = std::array<int, 6>{4, 10, 12, 40, 5, 27}[trial];  // cycles after the command
+    b.command(op | (trial == 5 ? 4 : 0));
+    for (int cycle = 0; cycle < at; ++cycle) {
+      b.top.i_es_valid = 1;
+      b.top.i_es_data = static_cast<uint32_t>(b.rng()) | 1u;
+      b.step();
+    }
+    TB_CHECK(b.top.o_busy, "trial %d: command ended before the clear", trial);
+    b.top.i_cmd_valid = 1;
+    b.top.i_cmd = 3;
+    b.step();
+    b.top.i_cmd_valid = 0;
+    TB_CHECK(!b.top.o_busy && b.top.o_done && !b.top.o_fault, "trial %d: clear did not end the command",
+             trial);
+    TB_CHECK(seeds_zero(b) && !b.top.o_seed_valid && b.top.o_rand_keyslot == 0 && b.top.o_res == 0,
+             "trial %d: clear left seeds or registers set", trial);
+    int ready = 0;
+    for (int i = 0; i < 60; ++i) {
+      b.top.eval();
+      ready += b.top.o_es_ready;
+      b.step();
+      TB_CHECK(!b.top.o_busy && !b.top.o_fault, "trial %d: activity after the clear", trial);
+    }
+    b.top.i_es_valid = 0;
+    TB_CHECK(ready == 0, "trial %d: %d words offered after the clear", trial, ready);
+    refused_draws(b, "after a clear while busy");
+    // The model has no partial fill, so its counters restart from the unit's
+    b.model.loaded = b.loaded();
+    b.model.generated = b.generated();
+    for (auto& reg : b.model.reg) std::fill(reg.begin(), reg.end(), 0);
+    b.model.res = {};
+    b.model.cbd_res = {};
+    b.reseed(tb_checks);
+    for (int i = 0; i < 300; ++i) b.draw(b.random_alloc(), tb_checks);
+    check_counters(b, "clear while busy");
+  }
+  TB_CHECK(assertions(b) == fired, "assertion fired around a clear while busy");
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -641,7 +940,7 @@ int main(int argc, char** argv) {
     // a failed assertion also sets the finish flag, which would mute the next one
     b.context.gotError(false);
     b.context.gotFinish(false);
-    b.reset();
+    restart(b);
   }
 
   // DIRECTED CASES
@@ -650,7 +949,9 @@ int main(int argc, char** argv) {
   b.context.errorLimit(1 << 30);
   tb::plan_cases("rng", {"flag_table", "reseed_with_draw", "reseed_stall", "reset_in_fill",
                          "held_while_busy", "clear_with_draw", "cbd_tail_under_command",
-                         "underflow_in_reseed_cycle", "abort_in_draw"});
+                         "underflow_in_reseed_cycle", "abort_in_draw", "unseeded_after_reset",
+                         "unseeded_after_error", "unseeded_after_abort", "unseeded_after_clear",
+                         "command_slip", "clear_while_busy"});
   flag_table(b);
   reseed_with_draw(b);
   reseed_stall(b);
@@ -660,6 +961,12 @@ int main(int argc, char** argv) {
   cbd_tail_under_command(b);
   underflow_in_reseed_cycle(b);
   abort_in_draw(b);
+  unseeded_after_reset(b);
+  unseeded_after_error(b);
+  unseeded_after_abort(b);
+  unseeded_after_clear(b);
+  command_slip(b);
+  clear_while_busy(b);
 
   b.top.final();
   return tb::finish("rng", tb_checks);

@@ -14,6 +14,7 @@ module dhk_rng_cbd_tb
     output logic                           o_es_ready,
     input  logic        [        ES_W-1:0] i_es_data,
     output logic                           o_rng_underflow,
+    output logic                           o_rng_fault,
     input  rand_alloc_t                    i_alloc,
     // dhk_cbd commands and inputs
     input  logic                           i_cbd_cmd_valid,
@@ -53,6 +54,7 @@ module dhk_rng_cbd_tb
       .i_cmd          (i_rng_cmd),
       .o_busy         (o_rng_busy),
       .o_done         (rng_done),
+      .o_fault        (o_rng_fault),
       .i_abort        (1'b0),
       .i_es_valid     (i_es_valid),
       .o_es_ready     (o_es_ready),

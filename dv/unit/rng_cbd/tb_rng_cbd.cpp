@@ -34,6 +34,7 @@ struct Bench {
   long draws = 0;
   long stale = 0;        // allocations that left the residues unchanged
   long early_changes = 0;
+  long faults = 0;       // cycles with o_fault of dhk_rng high
   std::vector<Coef> out;
 
   explicit Bench(uint64_t seed) : rng(seed) {}
@@ -69,6 +70,7 @@ struct Bench {
     top.i_clk = 1;
     top.eval();
     ++cycle;
+    faults += top.o_rng_fault;
     auto res_after = residues();
     for (uint16_t r : res_after) TB_CHECK(r < dhk::Q, "CBD residue %u not below q", r);
     if (allocate) {
@@ -226,6 +228,7 @@ int main(int argc, char** argv) {
            b.early_changes);
   TB_CHECK(b.stale == 0, "%ld allocations left the residues unchanged", b.stale);
   TB_CHECK(!b.top.o_rng_underflow, "CBD residue buffer ran dry");
+  TB_CHECK(b.faults == 0, "dhk_rng reported %ld faults", b.faults);
   std::printf("%ld CBD draws of %d residues, no underflow\n", b.draws, kCbdResidues);
 
   b.top.final();
