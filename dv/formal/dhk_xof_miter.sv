@@ -17,6 +17,7 @@ module dhk_xof_miter
     // HANDSHAKES OF BOTH COPIES
     output logic [COPIES-1:0] o_busy,
     output logic [COPIES-1:0] o_done,
+    output logic [COPIES-1:0] o_fault,
     output logic [COPIES-1:0] o_coef_valid,
     output logic [COPIES-1:0] o_hash_valid,
     output logic [COPIES-1:0] o_limit
@@ -27,6 +28,7 @@ module dhk_xof_miter
   // OUTPUTS OF BOTH COPIES
   logic [COPIES-1:0] busy;
   logic [COPIES-1:0] done;
+  logic [COPIES-1:0] fault;
   logic [COPIES-1:0] coef_valid;
   logic [COPIES-1:0] hash_valid;
   logic [COPIES-1:0] limit;
@@ -34,6 +36,7 @@ module dhk_xof_miter
 
   assign o_busy = busy;
   assign o_done = done;
+  assign o_fault = fault;
   assign o_coef_valid = coef_valid;
   assign o_hash_valid = hash_valid;
   assign o_limit = limit;
@@ -49,6 +52,7 @@ module dhk_xof_miter
         .i_cmd       (i_cmd),
         .o_busy      (busy[c]),
         .o_done      (done[c]),
+        .o_fault     (fault[c]),
         .i_word_valid(i_word_valid),
         .i_word      (i_word[c]),
         .o_coef_valid(coef_valid[c]),
@@ -95,6 +99,7 @@ module dhk_xof_miter
 
   `DHK_MITER_EQUAL(a_same_busy, busy[0] == busy[1])
   `DHK_MITER_EQUAL(a_same_done, done[0] == done[1])
+  `DHK_MITER_EQUAL(a_same_fault, fault[0] == fault[1])
   `DHK_MITER_EQUAL(a_same_coef_valid, coef_valid[0] == coef_valid[1])
   `DHK_MITER_EQUAL(a_same_hash_valid, hash_valid[0] == hash_valid[1])
   `DHK_MITER_EQUAL(a_same_limit, limit[0] == limit[1])

@@ -10,6 +10,7 @@ module dhk_xof
     input  xof_cmd_t         i_cmd,
     output logic             o_busy,
     output logic             o_done,
+    output logic             o_fault,       // command dropped while busy
     input  logic             i_word_valid,  // rho or ek
     input  word64_t          i_word,
     output logic             o_coef_valid,
@@ -59,10 +60,17 @@ module dhk_xof
   keccak_state_t state_nxt;
 
   logic cmd_accept;
+  logic clear;
+  logic cmd_slip;
+  logic fault_r;
   logic absorb;
   logic words_done;
 
-  assign cmd_accept = i_cmd_valid && ((phase_r == PH_IDLE) || (phase_r == PH_FINISH));
+  // XOF_CLEAR is taken in any phase and stops the command under way. Any other command that
+  // finds the unit busy is dropped and reported.
+  assign clear = i_cmd_valid && i_cmd.op == XOF_CLEAR;
+  assign cmd_accept = i_cmd_valid && ((phase_r == PH_IDLE) || (phase_r == PH_FINISH)) && !clear;
+  assign cmd_slip = i_cmd_valid && o_busy && !clear;
   assign absorb = (phase_r == PH_HASH_WAIT) && block_full_r;
   assign words_done = (phase_r == PH_RHO) && i_word_valid && (word_count_r[1:0] == 2'd3);
 
@@ -141,6 +149,13 @@ module dhk_xof
         default:    phase_nxt = PH_HASH_WAIT;
       endcase
     end
+
+    if (clear) begin
+      phase_nxt = PH_IDLE;
+      round_nxt = '0;
+      block_nxt = '0;
+      step_nxt  = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -185,7 +200,7 @@ module dhk_xof
       block_last_r <= 1'b0;
       hash_last_r  <= 1'b0;
     end else begin
-      if (cmd_accept) begin
+      if (cmd_accept || clear) begin
         word_count_r <= '0;
         block_word_r <= '0;
         block_full_r <= 1'b0;
@@ -213,7 +228,7 @@ module dhk_xof
   end
 
   always_ff @(posedge i_clk) begin
-    if (cmd_accept || absorb) begin
+    if (cmd_accept || clear || absorb) begin
       ek_block_r <= '0;
     end
     if (i_word_valid && op_r == XOF_HASH) begin
@@ -276,7 +291,7 @@ module dhk_xof
     if (!i_rst_n) begin
       cand_valid_r <= 1'b0;
     end else begin
-      cand_valid_r <= (phase_r == PH_PARSE);
+      cand_valid_r <= (phase_r == PH_PARSE) && !clear;
     end
   end
 
@@ -345,6 +360,10 @@ module dhk_xof
         stage_count_r <= '0;
         wr_addr_r <= '0;
         fill_buffer_r <= i_cmd.buffer;
+      end else if (clear) begin
+        count_r <= '0;
+        stage_count_r <= '0;
+        wr_addr_r <= '0;
       end else begin
         count_r <= count_nxt;
         stage_count_r <= stage_count_nxt;
@@ -356,7 +375,7 @@ module dhk_xof
       // reacts only to a rising flag.
       if (cmd_accept && (i_cmd.op == XOF_RHO || i_cmd.op == XOF_HASH)) begin
         limit_r <= 1'b0;
-      end else if (phase_r == PH_TAIL && count_nxt != 9'(N)) begin
+      end else if (phase_r == PH_TAIL && count_nxt != 9'(N) && !clear) begin
         limit_r <= 1'b1;
       end
     end
@@ -389,7 +408,10 @@ module dhk_xof
       select_r <= '0;
       coef_valid_r <= 1'b0;
     end else begin
-      if (drain_start) begin
+      if (clear) begin
+        drain_active_r <= 1'b0;
+        drain_count_r  <= '0;
+      end else if (drain_start) begin
         drain_active_r <= 1'b1;
         drain_buffer_r <= (i_cmd.op == XOF_DRAIN) ? i_cmd.buffer : !i_cmd.buffer;
         drain_count_r  <= '0;
@@ -399,9 +421,10 @@ module dhk_xof
           drain_active_r <= 1'b0;
         end
       end
-      select_valid_r <= drain_active_r;
+      // The clear also empties the read pipeline, so no coefficient leaves after it
+      select_valid_r <= drain_active_r && !clear;
       select_r <= drain_count_r[1:0];
-      coef_valid_r <= select_valid_r;
+      coef_valid_r <= select_valid_r && !clear;
     end
   end
 
@@ -433,13 +456,35 @@ module dhk_xof
   assign o_coef_valid = coef_valid_r;
   assign o_coef = coef_r;
 
+  // FAULT
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_r <= 1'b0;
+    end else begin
+      fault_r <= cmd_slip;
+    end
+  end
+
+  assign o_fault = fault_r;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_command_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> !o_busy);
+  // A command that meets a busy unit is reported on o_fault
+  c_command_while_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip);
+  c_clear_while_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) clear && o_busy);
+  a_fault_on_slip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip |=> o_fault);
+  a_fault_only_after_slip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(cmd_slip));
+  a_clear_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clear |-> ##XOF_CLEAR_LATENCY !o_busy && !o_done && !o_coef_valid && !drain_active_r
+      && !cand_valid_r);
   a_command_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid |-> i_cmd.op inside {XOF_RHO, XOF_SAMPLE, XOF_DRAIN, XOF_HASH});
+      i_cmd_valid |-> i_cmd.op inside {XOF_RHO, XOF_SAMPLE, XOF_DRAIN, XOF_HASH, XOF_CLEAR});
   a_word_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_word_valid |-> phase_r inside {PH_RHO, PH_HASH_WAIT, PH_PERMUTE} &&
@@ -474,14 +519,14 @@ module dhk_xof
   // LATENCY
   // The sequencer schedules the A-hat stream and the hash from these figures of dhk_xof_pkg.
   a_sample_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
       cmd_accept && i_cmd.op == XOF_SAMPLE |->
       ##1 !o_done [* XOF_SAMPLE_LATENCY - 1] ##1 o_done);
   a_drain_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
       cmd_accept && i_cmd.op == XOF_DRAIN |-> ##1 !o_done [* XOF_DRAIN_LATENCY - 1] ##1 o_done);
   a_first_coef :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
       drain_start |-> ##1 !o_coef_valid [* XOF_COEF_START - 1] ##1 o_coef_valid);
   int since_absorb_r;  // cycles since the last absorb of a HASH
 

@@ -20,6 +20,7 @@ package dhk_xof_pkg;
   localparam int XOF_COEF_START = 3;  // o_coef c in 3 + c
   localparam int XOF_PERMUTE_CYCLES = 24;  // absorb to the next absorb, or to o_done of HASH
   localparam int XOF_RHO_AFTER_WORD = 1;  // RHO done after its fourth word
+  localparam int XOF_CLEAR_LATENCY = 1;  // o_busy low and no coefficient out after XOF_CLEAR
 
   typedef enum logic [2:0] {
     XOF_RHO    = 3'd1,  // take rho from the next four words

@@ -33,7 +33,7 @@ constexpr long SAMPLE_LATENCY = 262;
 constexpr long FIRST_COEF = 3;  // cycles from a draining command to coefficient 0
 constexpr int BLOCK_PERIOD_MIN = 24;
 
-enum Op { XOF_RHO = 1, XOF_SAMPLE = 2, XOF_DRAIN = 3, XOF_HASH = 4 };
+enum Op { XOF_RHO = 1, XOF_SAMPLE = 2, XOF_DRAIN = 3, XOF_HASH = 4, XOF_CLEAR = 5 };
 
 struct Command {
   int op = 0;
@@ -102,6 +102,7 @@ class Bench {
 
   long tb_checks = 0;
   long cycle = 0;
+  long faults = 0;  // cycles with o_fault high
   std::vector<std::pair<long, uint16_t>> coefs;  // cycle and value of every streamed coefficient
 
   uint64_t rand64() { return rng_(); }
@@ -125,6 +126,7 @@ class Bench {
     if (!open_ && top_->i_rst_n && top_->o_coef_valid) {
       coefs.emplace_back(cycle, uint16_t(top_->o_coef));
     }
+    if (!open_ && top_->i_rst_n && top_->o_fault) ++faults;
     done_ = top_->o_done;
     hash_valid_ = top_->o_hash_valid;
     open_ = true;
@@ -147,13 +149,20 @@ class Bench {
   // Issues a command and optional words at given offsets, then clocks until o_done.
   // Returns the latency from the command cycle to the done cycle. With chain set, the
   // o_done cycle is left open so that the next command is issued in it.
+  // A second command at second_at drives the port while the first one runs.
   long run(const Command& cmd, const std::vector<std::pair<long, uint64_t>>& words = {},
-           bool chain = false, long stop_at = -1) {
+           bool chain = false, long stop_at = -1, const Command* second = nullptr,
+           long second_at = -1) {
     long start = cycle;
     size_t next = 0;
     top_->i_cmd = cmd.pack();
     top_->i_cmd_valid = 1;
     for (long offset = 0; offset < 20000; ++offset) {
+      if (second && offset == second_at) {
+        top_->i_cmd = second->pack();
+        top_->i_cmd_valid = 1;
+        slip_busy = top_->o_busy;
+      }
       if (next < words.size() && words[next].first == offset) {
         top_->i_word_valid = 1;
         top_->i_word = words[next].second;
@@ -174,6 +183,7 @@ class Bench {
   }
 
   bool hash_valid() const { return hash_valid_; }
+  bool slip_busy = false;  // o_busy in the cycle of the second command
 
   dhk::Bytes hash() {
     dhk::Bytes out(32);
@@ -290,7 +300,8 @@ void sample_matrix(Bench& bench, const uint8_t rho[32], int k) {
 
 // SHA3-256 of ek over a word stream. A block may start no sooner than 24 cycles after the
 // previous one; within a block the words come with random gaps, or back to back.
-void hash_ek(Bench& bench, int pset, bool full_rate) {
+void hash_ek(Bench& bench, int pset, bool full_rate, const Command* second = nullptr,
+             long second_at = -1) {
   long& tb_checks = bench.tb_checks;
   dhk::Params p = dhk::params(pset);
   dhk::Bytes ek(p.ek_bytes);
@@ -318,7 +329,7 @@ void hash_ek(Bench& bench, int pset, bool full_rate) {
   Command cmd;
   cmd.op = XOF_HASH;
   cmd.pset = pset;
-  long latency = bench.run(cmd, words);
+  long latency = bench.run(cmd, words, false, -1, second, second_at);
   TB_CHECK(bench.hash_valid(), "HASH: o_hash_valid missing at o_done");
   TB_CHECK(bench.hash() == dhk::sha3_256(ek), "HASH: H(ek) differs, set %d", pset);
   TB_CHECK(latency == absorb + BLOCK_PERIOD_MIN, "HASH: latency %ld, expected %ld", latency,
@@ -344,6 +355,161 @@ void hash_ek(Bench& bench, int pset, bool full_rate) {
   TB_CHECK(equal, "HASH: rho taken from ek gives a different A-hat[0][1]");
 }
 
+
+// Streams one buffer and compares it with the values of A-hat[i][j] for rho.
+bool drained_equals(Bench& bench, int buffer, const uint8_t rho[32], int i, int j) {
+  std::vector<uint16_t> expected;
+  int accepted = parse_candidates(rho, j, i, Force{}, expected);
+  bench.coefs.clear();
+  Command drain;
+  drain.op = XOF_DRAIN;
+  drain.buffer = buffer;
+  bench.run(drain);
+  bool equal = bench.coefs.size() == size_t(N) && accepted == N;
+  for (int c = 0; c < N && equal; ++c) equal = bench.coefs[c].second == expected[c];
+  return equal;
+}
+
+// COMMAND SLIP
+// A command issued while the unit is busy is dropped with one o_fault pulse, and the command
+// under way ends at its usual cycle with the model's values. Afterwards the dropped command
+// has left no trace: rho, both buffers and the sponge are those of the command that ran.
+void command_slip(Bench& bench) {
+  long& tb_checks = bench.tb_checks;
+  tb::begin_case("xof", "command_slip");
+  uint8_t rho[32];
+  for (auto& b : rho) b = uint8_t(bench.rand64());
+  load_rho(bench, rho);
+  Command fill;
+  fill.op = XOF_SAMPLE;
+  fill.row = 1;
+  fill.column = 2;
+  fill.buffer = 1;
+  bench.run(fill);
+
+  std::vector<Command> slips(4);
+  slips[0].op = XOF_RHO;
+  slips[1].op = XOF_SAMPLE;
+  slips[1].row = 3;
+  slips[1].column = 3;
+  slips[1].buffer = 0;
+  slips[2].op = XOF_DRAIN;
+  slips[2].buffer = 1;
+  slips[3].op = XOF_HASH;
+  for (size_t n = 0; n < slips.size(); ++n) {
+    for (long at : {1L, 100L, 261L}) {
+      // SAMPLE of A-hat[0][1] into buffer 0 while buffer 1 streams, with the slip at offset at
+      long before = bench.faults;
+      Command sample;
+      sample.op = XOF_SAMPLE;
+      sample.column = 1;
+      sample.buffer = 0;
+      sample.drain = true;
+      bench.coefs.clear();
+      long latency = bench.run(sample, {}, false, -1, &slips[n], at);
+      bench.idle(2);
+      TB_CHECK(bench.slip_busy, "slip %zu at %ld found the unit idle", n, at);
+      TB_CHECK(latency == SAMPLE_LATENCY, "SAMPLE with slip %zu at %ld: latency %ld", n, at, latency);
+      TB_CHECK(bench.faults - before == 1, "slip %zu at %ld: %ld fault pulses", n, at, bench.faults - before);
+      std::vector<uint16_t> streamed;
+      parse_candidates(rho, 2, 1, Force{}, streamed);
+      bool equal = bench.coefs.size() == size_t(N);
+      for (int c = 0; c < N && equal; ++c) equal = bench.coefs[c].second == streamed[c];
+      TB_CHECK(equal, "slip %zu at %ld: stream of the other buffer differs", n, at);
+      TB_CHECK(drained_equals(bench, 0, rho, 0, 1), "slip %zu at %ld: A-hat[0][1] differs", n, at);
+      TB_CHECK(drained_equals(bench, 1, rho, 1, 2), "slip %zu at %ld: buffer 1 changed", n, at);
+      TB_CHECK(bench.faults - before == 1, "slip %zu at %ld: fault after the slip", n, at);
+    }
+  }
+
+  // A slip into a DRAIN and a HASH
+  {
+    long before = bench.faults;
+    Command drain;
+    drain.op = XOF_DRAIN;
+    drain.buffer = 1;
+    bench.coefs.clear();
+    bench.run(drain, {}, false, -1, &slips[1], 50);
+    TB_CHECK(bench.faults - before == 1, "slip into DRAIN: %ld fault pulses", bench.faults - before);
+    std::vector<uint16_t> streamed;
+    parse_candidates(rho, 2, 1, Force{}, streamed);
+    bool equal = bench.coefs.size() == size_t(N);
+    for (int c = 0; c < N && equal; ++c) equal = bench.coefs[c].second == streamed[c];
+    TB_CHECK(equal, "slip into DRAIN: stream differs");
+    TB_CHECK(drained_equals(bench, 0, rho, 0, 1), "slip into DRAIN: buffer 0 changed");
+
+    for (int pset = 0; pset < 3; ++pset) {
+      before = bench.faults;
+      Command sample;
+      sample.op = XOF_SAMPLE;
+      sample.row = 2;
+      hash_ek(bench, pset, pset == 2, &sample, 5 + 40 * pset);
+      TB_CHECK(bench.faults - before == 1, "slip into HASH %d: %ld fault pulses", pset,
+               bench.faults - before);
+    }
+  }
+}
+
+// CLEAR
+// XOF_CLEAR stops RHO, SAMPLE, DRAIN and HASH at any cycle. The unit is idle one cycle
+// later with no done, no fault and no further coefficient, and the next commands give the
+// model's values.
+void clear_while_busy(Bench& bench) {
+  long& tb_checks = bench.tb_checks;
+  tb::begin_case("xof", "clear_while_busy");
+  Command clear;
+  clear.op = XOF_CLEAR;
+  for (int op : {XOF_RHO, XOF_SAMPLE, XOF_DRAIN, XOF_HASH}) {
+    for (long at : {1L, 2L, 30L, 200L}) {
+      if (op == XOF_RHO && at > 2) continue;
+      Command cmd;
+      cmd.op = op;
+      cmd.drain = op == XOF_SAMPLE;
+      cmd.pset = 1;
+      std::vector<std::pair<long, uint64_t>> words;
+      if (op == XOF_RHO) words.emplace_back(1, bench.rand64());
+      if (op == XOF_HASH) {
+        for (long w = 0; w < 17 + 17 * (at > 2); ++w) words.emplace_back(1 + w + 7 * (w / 17), bench.rand64());
+      }
+      long before = bench.faults;
+      bench.run(cmd, words, false, at - 1);
+      TB_CHECK(bench.top()->o_busy, "op %d ended before the clear at %ld", op, at);
+      bench.top()->i_cmd = clear.pack();
+      bench.top()->i_cmd_valid = 1;
+      bench.tick();
+      bench.top()->eval();
+      TB_CHECK(!bench.top()->o_busy && !bench.top()->o_done, "op %d: busy or done after the clear at %ld", op, at);
+      bench.coefs.clear();
+      bool quiet = true;
+      for (int i = 0; i < 300; ++i) {
+        bench.tick();
+        quiet = quiet && !bench.top()->o_busy && !bench.top()->o_done && !bench.top()->o_hash_valid;
+      }
+      TB_CHECK(quiet && bench.coefs.empty(), "op %d: activity after the clear at %ld (%zu coefficients)", op, at,
+               bench.coefs.size());
+      TB_CHECK(bench.faults == before, "op %d: fault pulse around the clear at %ld", op, at);
+
+      uint8_t rho[32];
+      for (auto& b : rho) b = uint8_t(bench.rand64());
+      load_rho(bench, rho);
+      Command sample;
+      sample.op = XOF_SAMPLE;
+      sample.row = 3;
+      sample.column = 2;
+      long latency = bench.run(sample);
+      TB_CHECK(latency == SAMPLE_LATENCY, "SAMPLE after a clear: latency %ld", latency);
+      TB_CHECK(drained_equals(bench, 0, rho, 3, 2), "op %d: A-hat[3][2] after the clear at %ld differs", op, at);
+    }
+  }
+  hash_ek(bench, 0, false);
+  // A clear from idle is also silent
+  long before = bench.faults;
+  bench.top()->i_cmd = clear.pack();
+  bench.top()->i_cmd_valid = 1;
+  bench.tick();
+  bench.idle(3);
+  TB_CHECK(bench.faults == before && !bench.top()->o_busy, "clear from idle raised o_fault or o_busy");
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -437,6 +603,12 @@ int main(int argc, char** argv) {
       bench.reset(false);
       hash_ek(bench, 2 - n, n == 1);
     }
+  }
+
+  if (!LIMIT_BUILD) {
+    tb::plan_cases("xof", {"command_slip", "clear_while_busy"});
+    command_slip(bench);
+    clear_while_busy(bench);
   }
 
   if (LIMIT_BUILD) {
