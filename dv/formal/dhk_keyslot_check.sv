@@ -62,6 +62,7 @@ module dhk_keyslot_check
   logic [KEYSLOTS-1:0] slot_policy;
   logic key_done;
   logic kb_timeout;
+  logic fault;
 
   dhk_keyslot u_dut (
       .i_clk          (i_clk),
@@ -112,7 +113,8 @@ module dhk_keyslot_check
       .o_kb_timeout   (kb_timeout),
       .o_zeroize_busy (o_zeroize_busy),
       .o_sweep_done   (o_sweep_done),
-      .o_busy         (o_busy)
+      .o_busy         (o_busy),
+      .o_fault        (fault)
   );
 
   // ======================================================================
@@ -373,6 +375,9 @@ module dhk_keyslot_check
   assert property (@(posedge i_clk) !checking || p_no_beat_after_stop);
   a_model :
   assert property (@(posedge i_clk) !checking || p_model);
+  // Legal commands come on an idle unit, so none is ever dropped
+  a_no_fault :
+  assert property (@(posedge i_clk) !checking || !fault);
 `else
   m_cmd_legal :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> cmd_legal);
@@ -414,6 +419,8 @@ module dhk_keyslot_check
       !u_dut.u_z.write_take && !u_dut.u_secret.take_pub && !u_dut.u_secret.take_sh);
   a_model :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_model);
+  a_no_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fault);
 `endif
 
 endmodule

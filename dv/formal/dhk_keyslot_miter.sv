@@ -37,6 +37,7 @@ module dhk_keyslot_miter
 
     // HANDSHAKES OF BOTH COPIES
     output logic [COPIES-1:0]               o_busy,
+    output logic [COPIES-1:0]               o_fault,
     output logic [COPIES-1:0]               o_sweep_done,
     output logic [COPIES-1:0]               o_load_done,
     output logic [COPIES-1:0]               o_kb_valid,
@@ -60,8 +61,10 @@ module dhk_keyslot_miter
   logic [COPIES-1:0]                    zeroize_busy;
   logic [COPIES-1:0]                    sweep_done;
   logic [COPIES-1:0]                    busy;
+  logic [COPIES-1:0]                    fault;
 
   assign o_busy = busy;
+  assign o_fault = fault;
   assign o_sweep_done = sweep_done;
   assign o_load_done = load_done;
   assign o_kb_valid = kb_valid;
@@ -126,7 +129,8 @@ module dhk_keyslot_miter
         .o_kb_timeout   (kb_timeout[c]),
         .o_zeroize_busy (zeroize_busy[c]),
         .o_sweep_done   (sweep_done[c]),
-        .o_busy         (busy[c])
+        .o_busy         (busy[c]),
+        .o_fault        (fault[c])
     );
   end
 
@@ -223,6 +227,7 @@ module dhk_keyslot_miter
   `DHK_MITER_EQUAL(a_same_key, p_key)
   `DHK_MITER_EQUAL(a_same_slots, p_slots)
   `DHK_MITER_EQUAL(a_same_load_done, load_done[0] == load_done[1])
+  `DHK_MITER_EQUAL(a_same_fault, fault[0] == fault[1])
   `DHK_MITER_EQUAL(a_same_busy, p_busy)
   `DHK_MITER_EQUAL(a_same_state, same_slots && same_engines)
 

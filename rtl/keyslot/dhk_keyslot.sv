@@ -65,13 +65,19 @@ module dhk_keyslot
     output logic                     o_kb_timeout,
     output logic                     o_zeroize_busy,
     output logic                     o_sweep_done,
-    output logic                     o_busy
+    output logic                     o_busy,
+    output logic                     o_fault          // command dropped, its store was busy
 );
 
   // COMMAND DECODE
   // A read in the cycle of an abort is taken, because its consumer was commanded beside it
-  // and runs on up to the next barrier. Any other command in that cycle is dropped.
+  // and runs on up to the next barrier. Any other command in that cycle is dropped. A
+  // command whose store, load or key output is still busy with an earlier command is
+  // dropped too, and that drop is reported on o_fault.
   logic cmd_is_read;
+  logic cmd_due;  // the command is not dropped by the abort rule
+  logic cmd_fits;
+  logic cmd_slip;
   logic cmd_take;
   logic cmd_import;
   logic cmd_open;
@@ -94,7 +100,9 @@ module dhk_keyslot
   logic [2:0] cmd_k;
 
   assign cmd_is_read = i_cmd.op inside {KS_READ_S, KS_READ_Z, KS_READ_T, KS_READ_RHO, KS_READ_HEK};
-  assign cmd_take = i_cmd_valid && (!i_abort || cmd_is_read);
+  assign cmd_due = i_cmd_valid && (!i_abort || cmd_is_read);
+  assign cmd_take = cmd_due && cmd_fits;
+  assign cmd_slip = cmd_due && !cmd_fits;
   assign cmd_import = cmd_take && i_cmd.op == KS_IMPORT;
   assign cmd_open = cmd_take && i_cmd.op == KS_OPEN;
   assign cmd_load_ek = cmd_take && i_cmd.op == KS_LOAD_EK;
@@ -238,6 +246,32 @@ module dhk_keyslot
   logic engines_idle;
 
   assign engines_idle = !secret_busy && !public_busy && !z_busy;
+
+  // STORE AVAILABILITY
+  // A zeroize gives way to a store command, so a store that is zeroizing counts as free.
+  logic secret_free;
+  logic public_free;
+  logic z_free;
+  logic load_free;
+
+  assign secret_free = !secret_busy || zero_active_r;
+  assign public_free = !public_busy || zero_active_r;
+  assign z_free = !z_busy;
+  assign load_free = !load_active_r;
+
+  always_comb begin
+    unique case (i_cmd.op)
+      KS_IMPORT: cmd_fits = load_free && secret_free && public_free && z_free;
+      KS_LOAD_EK, KS_FILL_T, KS_FILL_RHO, KS_FILL_HEK: cmd_fits = load_free && public_free;
+      KS_FILL_S: cmd_fits = load_free && secret_free;
+      KS_FILL_Z: cmd_fits = load_free && z_free;
+      KS_READ_S: cmd_fits = secret_free;
+      KS_READ_Z: cmd_fits = z_free;
+      KS_READ_T, KS_READ_RHO, KS_READ_HEK: cmd_fits = public_free;
+      KS_KEY_OUT: cmd_fits = !key_busy;
+      default: cmd_fits = 1'b1;
+    endcase
+  end
   assign zero_start = !zero_active_r && zero_pending_r != '0 && engines_idle && !i_cmd_valid
       && !load_active_r;
 
@@ -641,10 +675,36 @@ module dhk_keyslot
   assign o_busy = secret_busy || public_busy || z_busy || key_busy || load_active_r
       || o_zeroize_busy;
 
+  // FAULT
+  logic fault_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_r <= 1'b0;
+    end else begin
+      fault_r <= cmd_slip;
+    end
+  end
+
+  assign o_fault = fault_r;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_no_command_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> sweep_done_r);
+
+  // A dropped command is reported in the next cycle and starts nothing
+  c_command_slip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip);
+  a_fault_on_slip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip |=> o_fault);
+  a_fault_only_after_slip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(cmd_slip));
+  a_slip_starts_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_slip |-> !secret_pass_start && !secret_write_start && !public_read_t_start
+      && !public_read_word_start && !public_write_start && !z_read_start && !z_write_start
+      && !key_mem_start && !key_bus_start && !cmd_fill_slot);
 
   a_valid_only_at_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -322,10 +322,12 @@ class Bench {
     if (t->o_load_done) load_done.push_back(cycle_ + 1);
     if (t->o_kb_timeout) ++kb_timeouts;
     if (t->o_key_done) ++key_done_pulses;
+    if (t->o_fault) ++faults;
   }
 
  public:
   long mem_leaks = 0;
+  long faults = 0;  // cycles with o_fault high
 
  private:
   VerilatedContext* context_;
@@ -658,6 +660,256 @@ std::array<uint32_t, 8> combine_key(const std::array<std::array<uint32_t, 8>, SH
   return out;
 }
 
+
+// COMMAND SLIP
+// A command whose store, load or key output is still busy with an earlier command is
+// dropped with one o_fault pulse. The command under way keeps its values and its timing,
+// and the dropped one leaves no trace in the stores or the slot state.
+long faults_in(Bench& bench, int cycles) {
+  long before = bench.faults;
+  bench.idle(cycles);
+  return bench.faults - before;
+}
+
+void command_slip(Bench& bench, int slot, const SlotKey& key) {
+  tb::begin_case("keyslot", "command_slip");
+  uint8_t valid = bench.top()->o_slot_valid;
+
+  // READ_S into READ_S: 256 beats of the first polynomial at their cycles, free at 260
+  for (int at : {1, 100, 259}) {
+    bench.clear_streams();
+    long before = bench.faults;
+    uint64_t issued = bench.command(encode_cmd(KS_READ_S, slot, 0));
+    bench.idle(at - 1);
+    bench.command(encode_cmd(KS_READ_S, slot, 1));
+    TB_CHECK(bench.top()->o_fault, "READ_S slip at %d: no fault in the next cycle", at);
+    uint64_t free_at = bench.idle_after(issued, 270 - at);
+    TB_CHECK(bench.faults - before == 1, "READ_S slip at %d: %ld fault pulses", at, bench.faults - before);
+    TB_CHECK(free_at == READ_S_BUSY, "READ_S slip at %d: free after %llu cycles", at,
+             (unsigned long long)free_at);
+    bool right = bench.s_beats.size() == 256;
+    for (size_t i = 0; i < bench.s_beats.size() && right; ++i) {
+      right = recombine(bench.s_beats[i].second) == key.s_hat[0][i] &&
+              bench.s_beats[i].first + 1 == issued + READ_S_FIRST + i;
+    }
+    TB_CHECK(right, "READ_S slip at %d: stream of %zu beats differs", at, bench.s_beats.size());
+  }
+
+  // READ_RHO into READ_T, READ_T into READ_HEK and READ_Z into READ_Z
+  {
+    bench.clear_streams();
+    long before = bench.faults;
+    uint64_t issued = bench.command(encode_cmd(KS_READ_T, slot, 1));
+    bench.idle(49);
+    bench.command(encode_cmd(KS_READ_RHO, slot));
+    uint64_t free_at = bench.idle_after(issued, 265);
+    TB_CHECK(bench.faults - before == 1 && free_at == READ_T_BUSY, "READ_T slip: %ld faults, free after %llu",
+             bench.faults - before, (unsigned long long)free_at);
+    bool right = bench.t_beats.size() == 256 && bench.word_beats.empty();
+    for (size_t i = 0; i < bench.t_beats.size() && right; ++i) right = bench.t_beats[i].second == key.t_hat[1][i];
+    TB_CHECK(right, "READ_T slip: %zu t-hat and %zu word beats", bench.t_beats.size(), bench.word_beats.size());
+
+    bench.clear_streams();
+    before = bench.faults;
+    issued = bench.command(encode_cmd(KS_READ_HEK, slot));
+    bench.command(encode_cmd(KS_READ_T, slot, 0));
+    free_at = bench.idle_after(issued, 15);
+    TB_CHECK(bench.faults - before == 1 && free_at == READ_WORD_BUSY, "READ_HEK slip: %ld faults, free after %llu",
+             bench.faults - before, (unsigned long long)free_at);
+    right = bench.word_beats.size() == 8 && bench.t_beats.empty();
+    for (size_t i = 0; i < bench.word_beats.size() && right; ++i) right = bench.word_beats[i].second == key.hek[i];
+    TB_CHECK(right, "READ_HEK slip: %zu word and %zu t-hat beats", bench.word_beats.size(), bench.t_beats.size());
+
+    bench.clear_streams();
+    before = bench.faults;
+    issued = bench.command(encode_cmd(KS_READ_Z, slot));
+    bench.idle(4);
+    bench.command(encode_cmd(KS_READ_Z, slot));
+    free_at = bench.idle_after(issued, 15);
+    TB_CHECK(bench.faults - before == 1 && free_at == READ_Z_BUSY, "READ_Z slip: %ld faults, free after %llu",
+             bench.faults - before, (unsigned long long)free_at);
+    right = bench.z_beats.size() == 8;
+    for (size_t w = 0; w < bench.z_beats.size() && right; ++w) {
+      const ZSh& beat = bench.z_beats[w].second;
+      right = (beat.share[0] ^ beat.share[1] ^ beat.share[2]) == key.z[w];
+    }
+    TB_CHECK(right, "READ_Z slip: %zu z beats", bench.z_beats.size());
+  }
+
+  // Loads and reads beside LOAD_EK: a second load and a read of the public store are
+  // dropped, while a read of the secret store, which is free, is taken
+  SlotKey peer = make_key(bench.rng(), 2);
+  {
+    bench.clear_streams();
+    long before = bench.faults;
+    bench.command(encode_cmd(KS_LOAD_EK, SCRATCH, 0, peer.pset));
+    size_t total = size_t(peer.k) * 256;
+    size_t coef = 0;
+    size_t word = 0;
+    int cycle = 0;
+    long expected = 0;
+    while (word < 8) {
+      if (cycle == 20 || cycle == 300 || cycle == 600 || cycle == 900) {
+        static const uint32_t kDropped[4] = {KS_FILL_Z, KS_READ_T, KS_FILL_T, KS_IMPORT};
+        int n = cycle == 20 ? 0 : cycle == 300 ? 1 : cycle == 600 ? 2 : 3;
+        uint32_t region = n == 0 ? (slot + 1) % 4 : n == 1 ? SCRATCH : n == 2 ? SCRATCH : (slot + 2) % 4;
+        bench.top()->i_cmd_valid = 1;
+        bench.top()->i_cmd = encode_cmd(kDropped[n], region, 0, peer.pset);
+        ++expected;
+      } else if (cycle == 400) {
+        bench.top()->i_cmd_valid = 1;
+        bench.top()->i_cmd = encode_cmd(KS_READ_S, slot, 2);
+      }
+      if (coef < total) {
+        bench.top()->i_coef_valid = 1;
+        bench.top()->i_coef = peer.t_hat[coef / 256][coef % 256];
+        ++coef;
+      } else {
+        bench.top()->i_word_valid = 1;
+        bench.top()->i_word = peer.rho[word++];
+      }
+      bench.tick();
+      ++cycle;
+    }
+    bench.wait_not_busy();
+    TB_CHECK(bench.faults - before == expected, "beside LOAD_EK: %ld fault pulses, %ld commands dropped",
+             bench.faults - before, expected);
+    TB_CHECK(bench.load_done.size() == 1, "LOAD_EK with slips gave %zu load-done pulses", bench.load_done.size());
+    bool right = bench.s_beats.size() == 256;
+    for (size_t i = 0; i < bench.s_beats.size() && right; ++i) right = recombine(bench.s_beats[i].second) == key.s_hat[2][i];
+    TB_CHECK(right, "READ_S beside LOAD_EK: %zu beats", bench.s_beats.size());
+    TB_CHECK(bench.top()->o_slot_valid == valid && !bench.top()->o_zeroize_busy,
+             "dropped loads changed the slots: valid %x, zeroize %d", bench.top()->o_slot_valid,
+             bench.top()->o_zeroize_busy);
+    for (int j = 0; j < peer.k; ++j) {
+      bench.clear_streams();
+      bench.command(encode_cmd(KS_READ_T, SCRATCH, j));
+      bench.idle(265);
+      bool equal = bench.t_beats.size() == 256;
+      for (size_t i = 0; i < bench.t_beats.size() && equal; ++i) equal = bench.t_beats[i].second == peer.t_hat[j][i];
+      TB_CHECK(equal, "scratch t-hat %d after the dropped loads", j);
+    }
+    bench.clear_streams();
+    bench.command(encode_cmd(KS_READ_RHO, SCRATCH));
+    bench.idle(15);
+    bool equal = bench.word_beats.size() == 8;
+    for (size_t i = 0; i < bench.word_beats.size() && equal; ++i) equal = bench.word_beats[i].second == peer.rho[i];
+    TB_CHECK(equal, "scratch rho after the dropped loads");
+  }
+
+  // KEY_OUT into an offer: the offer keeps its shares and its timeout, nothing is unmasked
+  {
+    auto shares = random_key_shares(bench.rng());
+    load_key(bench, shares);
+    bench.clear_streams();
+    bench.sink_delay = -1;
+    bench.top()->i_kb_timeout = 30;
+    long before = bench.faults;
+    bench.command(encode_cmd(KS_KEY_OUT, slot, 0, 0, 1, 0x5A5A));
+    bench.idle(10);
+    bench.command(encode_cmd(KS_KEY_OUT, slot, 0, 0, 0));
+    bench.idle(40);
+    TB_CHECK(bench.faults - before == 1, "KEY_OUT slip: %ld fault pulses", bench.faults - before);
+    TB_CHECK(bench.kb_valid_cycles == 30 && bench.kb_timeouts == 1 && bench.key_mem_beats.empty(),
+             "KEY_OUT slip: offer of %d cycles, %d timeouts, %zu memory beats", bench.kb_valid_cycles,
+             bench.kb_timeouts, bench.key_mem_beats.size());
+    bench.sink_delay = 0;
+    bench.top()->i_kb_timeout = 0x10000;
+  }
+
+  // Dropped by the abort rule, not reported: a load in the abort cycle. A read in that
+  // cycle is taken when its store is free.
+  {
+    long before = bench.faults;
+    bench.top()->i_abort = 1;
+    bench.command(encode_cmd(KS_FILL_T, SCRATCH));
+    bench.clear_streams();
+    bench.top()->i_abort = 1;
+    bench.command(encode_cmd(KS_READ_RHO, slot));
+    bench.idle(15);
+    TB_CHECK(bench.faults == before, "commands in the cycle of an abort raised o_fault");
+    TB_CHECK(bench.word_beats.size() == 8, "READ_RHO in the abort cycle gave %zu beats", bench.word_beats.size());
+    bench.wait_not_busy();
+  }
+
+  // A read that meets the zeroize of an abort mask takes the store and is not reported
+  {
+    int other = (slot + 3) % 4;
+    long before = bench.faults;
+    bench.top()->i_abort = 1;
+    bench.top()->i_abort_zeroize = 1u << other;
+    bench.tick();
+    bench.idle(30);
+    TB_CHECK(bench.top()->o_zeroize_busy, "no zeroize running for the read");
+    bench.clear_streams();
+    bench.command(encode_cmd(KS_READ_T, slot, 0));
+    bench.idle(265);
+    bench.wait_not_busy();
+    bool equal = bench.t_beats.size() == 256;
+    for (size_t i = 0; i < bench.t_beats.size() && equal; ++i) equal = bench.t_beats[i].second == key.t_hat[0][i];
+    TB_CHECK(equal && bench.faults == before, "READ_T during a zeroize: %zu beats, %ld faults",
+             bench.t_beats.size(), bench.faults - before);
+  }
+
+  // Normal commands afterwards
+  TB_CHECK(bench.top()->o_slot_valid >> slot & 1, "slot %d lost its key in the slips", slot);
+  check_s(bench, slot, key, "after the slips");
+  check_z(bench, slot, key.z, "after the slips");
+  check_public(bench, slot, key, "after the slips");
+  TB_CHECK(faults_in(bench, 10) == 0, "fault pulse without a slip");
+}
+
+// KS_DISCARD AS THE CLEAR
+// DISCARD is taken in any state and never reported. It ends an open load at once and
+// queues the zeroize of its slot. A read under way runs to its end, so the unit is idle
+// once the read and the zeroize are done.
+void discard_while_busy(Bench& bench, int slot) {
+  tb::begin_case("keyslot", "discard_while_busy");
+  SlotKey key = make_key(bench.rng(), 0);
+  long before = bench.faults;
+
+  // In the s beats of an IMPORT
+  bench.clear_streams();
+  bench.command(encode_cmd(KS_IMPORT, slot, 0, key.pset, 0));
+  drive_import(bench, key, 0.7, true, 100);
+  bench.command(encode_cmd(KS_DISCARD, slot));
+  for (int w = 0; w < 20; ++w) {
+    bench.top()->i_coef_valid = 1;
+    bench.top()->i_coef = key.s_hat[0][w];
+    bench.tick();
+  }
+  uint64_t waited = 0;
+  while (bench.top()->o_busy && waited < 2000) {
+    bench.tick();
+    ++waited;
+  }
+  TB_CHECK(!bench.top()->o_busy && waited <= ZEROIZE_CYCLES, "unit busy %llu cycles after DISCARD in an IMPORT",
+           (unsigned long long)waited);
+  TB_CHECK(bench.load_done.empty() && !(bench.top()->o_slot_valid >> slot & 1),
+           "DISCARD in an IMPORT: %zu load-done pulses, slot valid %d", bench.load_done.size(),
+           bench.top()->o_slot_valid >> slot & 1);
+  check_region_zero(bench, slot, "DISCARD in an IMPORT");
+
+  // In a READ_S of another slot
+  TB_CHECK(import_key(bench, slot, key, 0), "slot %d not valid after import", slot);
+  int other = (slot + 1) % 4;
+  bench.clear_streams();
+  uint64_t issued = bench.command(encode_cmd(KS_READ_S, slot, 1));
+  bench.idle(60);
+  bench.command(encode_cmd(KS_DISCARD, other));
+  waited = 0;
+  while (bench.top()->o_busy && waited < 2000) {
+    bench.tick();
+    ++waited;
+  }
+  TB_CHECK(!bench.top()->o_busy && bench.cycle() - issued <= READ_S_BUSY + ZEROIZE_CYCLES + 2,
+           "unit busy %llu cycles after a READ_S with a DISCARD", (unsigned long long)(bench.cycle() - issued));
+  bool right = bench.s_beats.size() == 256;
+  for (size_t i = 0; i < bench.s_beats.size() && right; ++i) right = recombine(bench.s_beats[i].second) == key.s_hat[1][i];
+  TB_CHECK(right, "READ_S with a DISCARD: %zu beats", bench.s_beats.size());
+  TB_CHECK(bench.faults == before, "DISCARD raised o_fault");
+  check_s(bench, slot, key, "after a DISCARD of another slot");
+}
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1315,6 +1567,16 @@ int main(int argc, char** argv) {
   }
   TB_CHECK(sweep + 1 == SWEEP_CYCLES, "second sweep took %d cycles", sweep + 1);
   for (int region = 0; region <= SCRATCH; ++region) check_region_zero(bench, region, "second sweep");
+  TB_CHECK(bench.faults == 0, "%ld fault pulses before the slip cases", bench.faults);
+
+  // NAMED CASES
+  tb::plan_cases("keyslot", {"command_slip", "discard_while_busy"});
+  {
+    SlotKey key = make_key(bench.rng(), 1);
+    TB_CHECK(import_key(bench, 2, key, 0), "slot 2 not valid after import");
+    command_slip(bench, 2, key);
+  }
+  discard_while_busy(bench, 0);
 
   return tb::finish("keyslot", tb_checks);
 }

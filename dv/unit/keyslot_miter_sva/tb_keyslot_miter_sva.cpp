@@ -9,9 +9,10 @@
 #include "verilated.h"
 
 // Imports, opens, reads, zeroizes and key-bus offers into both copies of the miter at
-// random, each copy with its own dk streams, residues, refresh bits and keys. The miter
-// asserts that the handshakes and the control registers agree, and the harness compares the
-// status outputs itself.
+// random, each copy with its own dk streams, residues, refresh bits and keys, and reads and
+// key outputs issued beside a load, which the unit drops or takes by the store they need.
+// The miter asserts that the handshakes and the control registers agree, and the harness
+// compares the status outputs itself.
 namespace {
 
 constexpr int Q = 3329;
@@ -67,6 +68,8 @@ int main(int argc, char** argv) {
   long aborts = 0;
   long hashes = 0;
   long stops = 0;
+  long busy_commands = 0;  // reads and key outputs issued beside a load
+  long faults = 0;
   long valid_cycles = 0;  // cycles with a committed slot
 
   dut.i_rst_n = 0;
@@ -82,6 +85,8 @@ int main(int argc, char** argv) {
       TB_CHECK(same(dut.o_load_done, 1), "load done apart at %d", cycle);
       TB_CHECK(same(dut.o_kb_valid, 1), "key-bus valid apart at %d", cycle);
       TB_CHECK(same(dut.o_slot_valid, SLOTS), "slot valid apart at %d", cycle);
+      TB_CHECK(same(dut.o_fault, 1), "fault apart at %d", cycle);
+      faults += dut.o_fault & 1;
       valid_cycles += (dut.o_slot_valid & 0xF) != 0;
     }
     const bool busy = dut.o_busy & 1;
@@ -130,6 +135,16 @@ int main(int argc, char** argv) {
         dut.i_stop = 1;
         stopped = true;
         ++stops;
+      } else if ((coefs_left > 0 || words_left > 0) && !stopped && !kb_valid && chance(400)) {
+        // A read or key output beside a load is dropped when its store is the one being
+        // written, and taken otherwise
+        const int ops[] = {KS_READ_S, KS_READ_Z, KS_READ_T, KS_READ_RHO, KS_READ_HEK, KS_KEY_OUT};
+        const int op = ops[rng() % 6];
+        const int region = op == KS_READ_S || op == KS_READ_Z ? int(rng() % SLOTS) : int(rng() % 5);
+        dut.i_cmd_valid = 1;
+        dut.i_cmd = pack(op, region, int(rng() % 4), 0, 1, int(rng()));
+        dut.i_kb_timeout = uint32_t(rng() % 24);
+        ++busy_commands;
       } else if (coefs_left > 0 || words_left > 0) {
         // s and t-hat beats first, then rho, H(ek) and z
         if (chance(2)) {
@@ -196,13 +211,15 @@ int main(int argc, char** argv) {
     dut.eval();
   }
 
+  TB_CHECK(busy_commands > 100 && faults > 20 && faults < busy_commands,
+           "%ld commands while busy, %ld faults", busy_commands, faults);
   TB_CHECK(imports > 20 && commits > 50 && reads > 200 && offers > 50 && hashes > 10 && stops > 2 &&
                valid_cycles > 10000,
            "imports %ld, commits %ld, reads %ld, offers %ld, hashes %ld, stops %ld, valid cycles %ld",
            imports, commits, reads, offers, hashes, stops, valid_cycles);
   std::printf("imports %ld, commits %ld, reads %ld, offers %ld, hashes %ld, aborts %ld, stops %ld, "
-              "valid cycles %ld\n",
-              imports, commits, reads, offers, hashes, aborts, stops, valid_cycles);
+              "valid cycles %ld, commands while busy %ld, faults %ld\n",
+              imports, commits, reads, offers, hashes, aborts, stops, valid_cycles, busy_commands, faults);
   dut.final();
   return tb::finish("keyslot_miter_sva", tb_checks);
 }
