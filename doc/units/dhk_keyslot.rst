@@ -123,6 +123,8 @@ o_kb_timeout          out  logic                The offer was withdrawn on timeo
 o_zeroize_busy        out  logic                A zeroize is pending or running
 o_sweep_done          out  logic                The reset sweep has finished
 o_busy                out  logic                Store, load, zeroize, K output or K at a stop
+o_fault               out  logic                One-cycle pulse after a command dropped
+                                                because its store was busy (see Faults)
 ====================  ===  ===================  ==============================================
 
 Commands
@@ -165,9 +167,10 @@ A load (IMPORT, LOAD_EK and the FILL commands) ends with one o_load_done pulse o
 three cycles after its last beat, and only one load runs at a time. The beats of an
 IMPORT go to the store that their position in the dk names, so the coefficient and word
 ports must never carry a beat in the same cycle. A command for a store must not be
-issued while that store is busy with an earlier command (see Timing). Assertions check
-this rule, and that no command arrives during the sweep. A command may arrive while a
-zeroize runs, as described under Slot state.
+issued while that store is busy with an earlier command (see Timing). Such a command is
+dropped and reported on o_fault, as described under Faults. An assertion checks that no
+command arrives during the sweep. A command may arrive while a zeroize runs, as described
+under Slot state.
 
 Slot state
 ----------
@@ -360,6 +363,57 @@ for the cycle that clears it. The drain lasts until every enable window has clos
 no K can arrive after it. a_key_dropped_at_stop in dhk_keyslot_key checks that the key
 register is zero in the cycle after such a stop cycle.
 
+Faults
+------
+
+A command is dropped, and o_fault pulses in the next cycle, when the resource it needs is
+still held by an earlier command:
+
+=================================  ==================================================
+Command                            Dropped while
+=================================  ==================================================
+KS_IMPORT                          a load is open, or the secret, public or z store
+                                   runs a read or a write
+KS_LOAD_EK, KS_FILL_T,             a load is open, or the public store runs a read or
+KS_FILL_RHO, KS_FILL_HEK           a write
+KS_FILL_S                          a load is open, or the secret store runs a pass or
+                                   a write
+KS_FILL_Z                          a load is open, or the z store runs a read or a
+                                   write
+KS_READ_S                          the secret store runs a pass or a write
+KS_READ_Z                          the z store runs a read or a write
+KS_READ_T, KS_READ_RHO,            the public store runs a read or a write
+KS_READ_HEK
+KS_KEY_OUT                         a key-bus offer is up or a memory output runs
+                                   (cycles 1 to 3)
+=================================  ==================================================
+
+A load is open from its command to its o_load_done, and a store is held up to its Free
+cycle under Timing. Each of these commands would otherwise be lost, because the store
+ignores a start while it is busy, or worse, a second load would overwrite the beat counts
+of the first. A dropped command starts nothing and changes no slot state, and the command
+under way keeps its values and its timing (a_slip_starts_nothing, a_fault_on_slip and
+a_fault_only_after_slip).
+
+The following are dropped or deferred by design and never raise o_fault:
+
+- Every command other than a read in the cycle of i_abort, as under Slot state. A read in
+  that cycle is taken, so it is reported if its store is busy.
+- A store command that meets a zeroize. The zeroize gives way and starts again later.
+- KS_NOP, KS_OPEN, KS_COMMIT, KS_DISCARD and KS_ZEROIZE, which need no store. A COMMIT in
+  mid-load fails the load by the rule under Slot state, and a ZEROIZE or DISCARD is queued.
+- Beats after a stop, which are not commands.
+
+KS_DISCARD is the unit's clear in the clear program. It is taken in any state and ends an
+open load at once, but it cannot return the unit to idle by itself, for two reasons. It
+starts the zeroize of its slot (KS_ZEROIZE_LATENCY, 386 cycles), and a read that is under
+way must run to its end, because its consumer was commanded beside it. The clear program
+also sends it only for an IMPORT or KEYGEN. The unit returns to idle on its own within a
+bound instead: i_stop or i_abort ends an open load, a read ends by its Free cycle (at most
+KS_READ_S_FREE, 260 cycles), a memory output after 4 cycles and a key-bus offer on its
+transfer, on i_abort or on its timeout, and each pending zeroize takes 386 cycles. The
+sequencer's wait for idle units covers all of it through o_busy.
+
 Verification
 ------------
 
@@ -400,6 +454,28 @@ is ``dhk::sha3_256`` of the encoded ek. The testbench checks:
   the zeroize, other slots kept,
 - an IMPORT under dry residues: one load done, the COMMIT refused and the slot zero, then a
   new IMPORT of the same key read back over two passes.
+
+Two named cases follow, on a key imported after a second sweep:
+
+- command_slip: READ_S issued 1, 100 and 259 cycles into a READ_S, READ_RHO into a READ_T,
+  READ_T into a READ_HEK and READ_Z into a READ_Z, each with one o_fault pulse and the
+  first stream complete, correct and free at its documented cycle. Beside a LOAD_EK into the
+  scratch region, FILL_Z, READ_T of the scratch region, FILL_T and IMPORT are dropped with
+  one pulse each while a READ_S of the other store is taken, the load gives one load done,
+  no slot changes, no zeroize is queued and the scratch region holds the ek. A KS_KEY_OUT
+  into a held offer is dropped and the offer keeps its payload and its timeout. A FILL_T
+  and a READ_RHO in the cycle of an abort raise no fault, and neither does a READ_T that
+  meets the zeroize of the abort mask. s-hat, z, t-hat, rho and H(ek) of the slot are then
+  read back against the key.
+- discard_while_busy: a DISCARD 100 beats into an IMPORT ends the load with no load done
+  and the unit idle within 386 cycles, and the slot reads zero. A DISCARD of another slot
+  during a READ_S lets the stream finish with the key's values, and the unit is idle once
+  the zeroize is done. No fault is raised.
+
+keyslot_miter_sva also issues reads and key outputs beside the loads of its random run,
+which the unit drops or takes by the store they need, and checks that o_fault agrees
+between the copies. The slot check (keyslot_sva and dv/formal/keyslot_slot.sby) asserts
+that no legal command sequence raises o_fault.
 
 The residues of the testbench are distinct in every cycle, so the ring refresh moves
 every share. The transition rule is checked by the assertions only, because it is not

@@ -67,10 +67,13 @@ Port               Dir    Type                    Description
 =================  =====  ======================  ===========================================
 i_clk              in     logic                   Clock
 i_rst_n            in     logic                   Synchronous reset, active low
-i_cmd_valid        in     logic                   Command strobe, accepted only while idle
+i_cmd_valid        in     logic                   Command strobe, taken while idle (RNG_CLEAR
+                                                  in any state)
 i_cmd              in     rng_cmd_t               Command
 o_busy             out    logic                   A command is running
 o_done             out    logic                   One-cycle pulse at the end of a command
+o_fault            out    logic                   One-cycle pulse after a dropped command or a
+                                                  refused draw (see Faults)
 i_abort            in     logic                   Job stopping on a control request (level)
 i_es_valid         in     logic                   Entropy word offered
 o_es_ready         out    logic                   Word taken with valid high and error low
@@ -92,12 +95,13 @@ o_seed             out    key_sh_t                Secret seed, share i in domain
 o_seed_second      out    key_sh_t                Second seed of a pair draw (z), share i in domain i
 =================  =====  ======================  ===========================================
 
-The allocation must be zero while o_busy is high, and its total width, with the CBD chunks
-of the cycle, must not exceed 768 bits. The peak is the masked Keccak beside a CBD draw
-(600 + 12 + 144 = 756 bits). In a CBD chunk cycle, dhk_pams, dhk_decode and the three-lane
-residue sampler must not draw. These rules are concurrent assertions
-(a_no_draw_while_busy, a_cap, a_cbd_without_lanes), and a_one_consumer_per_bit checks
-that the consumer ranges are disjoint and lie inside the generated blocks.
+The allocation must be zero while o_busy is high or the unit is not seeded (see Seeded
+state), and such a draw is refused and reported on o_fault. Its total width, with the CBD
+chunks of the cycle, must not exceed 768 bits. The peak is the masked Keccak beside a CBD
+draw (600 + 12 + 144 = 756 bits). In a CBD chunk cycle, dhk_pams, dhk_decode and the
+three-lane residue sampler must not draw. These two rules are concurrent assertions (a_cap,
+a_cbd_without_lanes), and a_one_consumer_per_bit checks that the consumer ranges are
+disjoint and lie inside the generated blocks.
 
 Commands
 --------
@@ -117,7 +121,8 @@ RNG_SECRET  Takes 26 entropy words for one 256-bit seed (m): eight words of shar
             takes 50 words for two seeds, and each group holds 16 words, share s of d
             (to o_seed) and then share s of z (to o_seed_second).
 RNG_CLEAR   Zeroes the seed shares, the consumer registers, the residue lanes and
-            o_res_cbd in one cycle.
+            o_res_cbd in one cycle, clears o_es_failure and the seeded flag, and ends
+            a command under way (see Faults).
 ==========  ==============================================================================
 
 The discarded words keep the entropy bus and its fan-out from carrying the last word of one
@@ -134,10 +139,63 @@ i_abort comes from o_rng_abort of dhk_seq and is high while a job stops on an ab
 soft reset. o_es_ready is low in every cycle with i_abort high, so an aborted job takes no
 further entropy word. An RNG_RESEED or RNG_SECRET that sees i_abort ends in that cycle, and
 in the next cycle o_done is high, o_es_failure is unchanged, and the partial reseed value
-and all seed shares are zero. The instances keep their state, and the sequencer stops at
+and all seed shares are zero. The instances keep their state, but an aborted reseed leaves
+the seeded flag clear, so a draw from that state would be refused. The sequencer stops at
 the barrier after the wait, before any draw, and then issues RNG_CLEAR. Without this a
 stalled entropy source would hold the aborted job until it delivered again. The assertion
 a_abort_ends_draw checks the next cycle.
+
+Seeded state
+------------
+
+The instances hold usable state only after an RNG_RESEED that has run to its done. After a
+reset their state is zero, so the keystream would be all zero, and after an entropy error
+or an abort in a reseed they still hold the state of the job before. A flag, seeded_r,
+records this:
+
+=======================================================  =========
+Event                                                    seeded_r
+=======================================================  =========
+i_rst_n                                                  0
+RNG_RESEED accepted                                      0
+an entropy error (o_es_failure set), reseed or secret    0
+RNG_CLEAR                                                0
+last fill cycle of a reseed (the cycle before o_done)    1
+=======================================================  =========
+
+A reseed that ends on i_abort, an error or RNG_CLEAR therefore leaves the flag clear. While
+it is clear, a draw (any nonzero field of i_alloc) loads no consumer register, pops and
+fills neither residue buffer, takes no CBD chunks and advances neither instance, so every
+consumer output keeps its value. The draw pulses o_fault in the next cycle, which dhk_seq
+turns into FATAL. A draw in the cycle that accepts RNG_RESEED is still taken from the old
+state when the flag is set.
+
+RNG_CLEAR clears the flag too, because no program draws between its RNG_CLEAR and the next
+completed reseed. Every job program (IMPORT, DECAPS, ENCAPS and KEYGEN) starts with
+RNG_RESEED and waits on it before its first draw window, and ZEROIZE draws nothing. The
+job programs issue RNG_CLEAR only as their closing step, which the IMPORT window meets with
+an empty draw (a_no_keyslot_draw_after_clear in dhk_seq), and the clear and sweep programs
+issue it after every draw window has ended, beside MK_CLEAR. The bit of dhk_mkeccak follows
+its permutation, which has finished by then. The assertion a_no_load_unseeded checks that
+nothing is loaded while the flag is clear, and a_seeded_by_reseed that only the fill sets
+it.
+
+Faults
+------
+
+o_fault is a registered pulse in the cycle after one of these events:
+
+* A command other than RNG_CLEAR in a cycle with o_busy high. It is dropped, and the
+  command under way runs on unchanged.
+* A draw while the unit is busy or not seeded, as above.
+
+RNG_CLEAR is accepted in every state and never raises o_fault. It ends a reseed in its
+words, its warm-up or its fill and a secret draw, with o_done in the next cycle and o_busy
+low (RNG_CLEAR_LATENCY, asserted by a_clear_latency). o_es_ready may be high in the cycle of
+the clear, and a word taken then is discarded. The instances are not loaded from a partial
+reseed, and both residue buffers are restarted by the next reseed. The assertions
+a_fault_on_drop and a_fault_only_after_drop tie o_fault to the dropped command or the
+refused draw of the cycle before.
 
 Residue sampler
 ---------------
@@ -277,12 +335,21 @@ rng               Every consumer register, residue lane and o_res_cbd against dh
                   of a reseed takes no word, and a reseed issued in the first cycle
                   after it gives the right keystream. The assertions fire on a CBD
                   draw beside dhk_pams, on CBD draws in consecutive cycles and on a
-                  1,099-bit allocation.
+                  1,099-bit allocation, each after a reseed.
                   Named cases follow: flag_table (all 52 legal sets of the seven draw
                   flags, 58 allocations with the CBD chunks from a draw and from the
                   cycle after it), reseed_with_draw, reseed_stall (200-cycle gaps, words
                   offered in the warm-up and fill), reset_in_fill, held_while_busy,
-                  clear_with_draw, cbd_tail_under_command and underflow_in_reseed_cycle.
+                  clear_with_draw, cbd_tail_under_command, underflow_in_reseed_cycle and
+                  abort_in_draw. unseeded_after_reset, unseeded_after_error (in a reseed
+                  and in a secret draw), unseeded_after_abort (after 0, 5 and 9 reseed
+                  words) and unseeded_after_clear draw each consumer, the residues and a
+                  CBD draw with the flag clear. No output or counter moves, o_fault pulses
+                  once a draw, and a good reseed then gives the model's stream without a
+                  fault. command_slip drops RNG_SECRET and RNG_RESEED in the words, warm-up
+                  and fill of a reseed and in a secret draw, with one pulse each and the
+                  command under way unchanged. clear_while_busy ends a reseed in its
+                  words, warm-up and fill, a secret draw and a pair draw with RNG_CLEAR.
 rng_reject        With all chunks forced to 0xFFF, a full buffer gives RNG_UNDERFLOW on the 28th
                   draw of three, the lanes stay below q and the next reseed clears the flag.
                   The full CBD buffer gives RNG_UNDERFLOW on the seventh draw of 18, with
@@ -294,7 +361,8 @@ rng_cbd           dhk_rng and dhk_cbd wired together, with dhk_cbd taking i_rand
                   i_res from o_rand_cbd and o_res_cbd and PRF lanes from the model. Three
                   polynomials (eta 2, 3, 2) and one message match dhk::sample_cbd and
                   Decompress_1. The random inputs of dhk_cbd change at every allocation
-                  edge and at no other edge, and the buffer does not run dry.
+                  edge and at no other edge, the buffer does not run dry and o_fault stays
+                  low.
 ================  =======================================================================
 
 In the random-allocation part of rng, the instances generated 4,018,560 bits for

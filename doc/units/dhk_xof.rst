@@ -41,6 +41,8 @@ i_cmd_valid             in     logic           Command strobe, one cycle
 i_cmd                   in     xof_cmd_t       Command, read in the i_cmd_valid cycle
 o_busy                  out    logic           A command is running
 o_done                  out    logic           Last cycle of a command
+o_fault                 out    logic           One-cycle pulse after a command dropped
+                                               while busy
 i_word_valid            in     logic           Public word stream (rho or ek)
 i_word                  in     word64_t        Byte b of the stream word in bits 8b + 7 : 8b
 o_coef_valid            out    logic           A-hat stream, one coefficient a cycle
@@ -74,11 +76,13 @@ XOF_RHO         1   rho = the next four stream words                       see b
 XOF_SAMPLE      2   buffer = A-hat[row][column], five blocks of SHAKE128   262
 XOF_DRAIN       3   Stream buffer on o_coef                                258
 XOF_HASH        4   o_hash = SHA3-256 of ek                                see below
+XOF_CLEAR       5   Stop the command under way, accepted in any phase      1
 ==============  ==  =====================================================  ==========
 
 The latency L is counted from the i_cmd_valid cycle (cycle 0). o_done is high in cycle
 L, o_busy is high in cycles 1 to L - 1, and the next command may be issued in cycle L or
-later. A command issued while o_busy is high is ignored and is asserted against.
+later. A command other than XOF_CLEAR issued while o_busy is high is dropped and reported
+(see Faults and clear).
 
 Issuing SAMPLE with drain set every 262 cycles keeps the A-hat stream going, with six
 idle cycles between polynomials. The last polynomial of a matrix is streamed by DRAIN.
@@ -134,10 +138,34 @@ We test the path by forcing candidates instead. The xof_limit build marks the ca
 register cand_r forceable in a Verilator configuration file of its own
 (dv/unit/xof_limit/limit.vlt), and the bench forces high bits of each of the four lanes to
 one (0x800, 0x900 or 0xC00, chosen per lane and polynomial, which accept 62.5, 50.1 and
-25.1 percent of candidates). On its registered seed 12 of the 32 polynomials of the
+25.1 percent of candidates). On its registered seed 16 of the 32 polynomials of the
 xof_limit test come out short, as the test prints. The bench applies the same masks to
 the model's SHAKE128 output and checks o_limit and the written coefficients against that
 count.
+
+Faults and clear
+----------------
+
+A command other than XOF_CLEAR in a cycle with o_busy high is dropped. The command under
+way ends at its usual cycle with its usual result, and o_fault pulses in the next cycle
+(a_fault_on_slip, a_fault_only_after_slip).
+
+XOF_CLEAR is taken in any phase and never raises o_fault. It stops a RHO, SAMPLE, DRAIN or
+HASH at once, and in the next cycle (XOF_CLEAR_LATENCY in dhk_xof_pkg) the unit is idle:
+
+* o_busy, o_done and o_hash_valid are low, and no o_done follows,
+* the drain and its read pipeline are stopped, so no coefficient leaves after the clear,
+* the candidate pipeline, the accepted count, the staging level and the write address are
+  zero, so no buffer word is written after the clear,
+* the word counters and the block buffer are cleared, so a HASH or RHO that was waiting
+  takes no further word.
+
+The state, rho and the output buffers keep what they held, since all of it is public. A
+buffer that a stopped SAMPLE was filling holds a partial polynomial until the next SAMPLE
+into it. o_limit keeps its value, because the flag of a job that is stopping has already
+been taken on its rise, and the flag is not set by a SAMPLE stopped in its last cycle. No
+word may reach the unit after the clear. The clear program ends dhk_dma first, so none
+does. a_clear_latency checks the cycle after the clear.
 
 Reset
 -----
@@ -160,7 +188,19 @@ The xof test (dv/unit/xof) runs from random initial state with assertions on:
   full-rate blocks 24 cycles apart, with the latency computed from the absorb rule,
 - SampleNTT after HASH with rho taken from the end of ek,
 - reset in the middle of SAMPLE and of HASH, each followed by a command in the first
-  cycle after reset.
+  cycle after reset,
+- command_slip: RHO, SAMPLE, DRAIN and HASH issued 1, 100 and 261 cycles into a SAMPLE
+  with drain set, SAMPLE into a DRAIN and into a HASH of each length. Each gives one
+  o_fault pulse, the command under way keeps its latency and values, and both buffers,
+  rho and the sponge are unchanged, as the drains and a later SAMPLE show,
+- clear_while_busy: XOF_CLEAR 1, 2, 30 and 200 cycles into RHO, SAMPLE, DRAIN and HASH.
+  The unit is idle in the next cycle with no done, no coefficient and no fault over 300
+  cycles, and a RHO, SAMPLE and DRAIN after it give the model's A-hat. A clear from idle
+  raises nothing.
+
+The xof_miter_sva test issues random commands into the two-copy miter, with commands
+dropped while busy and XOF_CLEAR at random cycles, and checks that o_fault agrees between
+the copies and pulses once for every dropped command.
 
 The xof_limit test (dv/unit/xof_limit) runs the same bench with forced candidates and
 checks o_limit and the written coefficients for 32 random rho. After every short
