@@ -647,9 +647,10 @@ module dhk_rng
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       draw_abort |=> idle && o_done
       && !o_seed_valid && o_seed == '0 && o_seed_second == '0 && reseed_r == '0);
+  // RNG_CLEAR clears o_es_failure, also after an error in its own cycle
   a_es_error_ends_draw :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      es_error |=> !o_es_ready && o_es_failure && o_done);
+      es_error && !clear |=> !o_es_ready && o_es_failure && o_done);
 `endif
 
 endmodule
