@@ -369,24 +369,27 @@ Faults
 A command is dropped, and o_fault pulses in the next cycle, when the resource it needs is
 still held by an earlier command:
 
-=================================  ==================================================
-Command                            Dropped while
-=================================  ==================================================
-KS_IMPORT                          a load is open, or the secret, public or z store
-                                   runs a read or a write
-KS_LOAD_EK, KS_FILL_T,             a load is open, or the public store runs a read or
-KS_FILL_RHO, KS_FILL_HEK           a write
-KS_FILL_S                          a load is open, or the secret store runs a pass or
-                                   a write
-KS_FILL_Z                          a load is open, or the z store runs a read or a
-                                   write
-KS_READ_S                          the secret store runs a pass or a write
-KS_READ_Z                          the z store runs a read or a write
-KS_READ_T, KS_READ_RHO,            the public store runs a read or a write
-KS_READ_HEK
-KS_KEY_OUT                         a key-bus offer is up or a memory output runs
-                                   (cycles 1 to 3)
-=================================  ==================================================
+================================================  =================================
+Command                                           Dropped while
+================================================  =================================
+KS_IMPORT                                         a load is open, or the secret,
+                                                  public or z store runs a read or
+                                                  a write
+KS_LOAD_EK, KS_FILL_T, KS_FILL_RHO, KS_FILL_HEK   a load is open, or the public
+                                                  store runs a read or a write
+KS_FILL_S                                         a load is open, or the secret
+                                                  store runs a pass or a write
+KS_FILL_Z                                         a load is open, or the z store
+                                                  runs a read or a write
+KS_READ_S                                         the secret store runs a pass or
+                                                  a write
+KS_READ_Z                                         the z store runs a read or a
+                                                  write
+KS_READ_T, KS_READ_RHO, KS_READ_HEK               the public store runs a read or
+                                                  a write
+KS_KEY_OUT                                        a key-bus offer is up or a memory
+                                                  output runs (cycles 1 to 3)
+================================================  =================================
 
 A load is open from its command to its o_load_done, and a store is held up to its Free
 cycle under Timing. Each of these commands would otherwise be lost, because the store
@@ -395,10 +398,11 @@ of the first. A dropped command starts nothing and changes no slot state, and th
 under way keeps its values and its timing (a_slip_starts_nothing, a_fault_on_slip and
 a_fault_only_after_slip).
 
-The following are dropped or deferred by design and never raise o_fault:
+Commands that are dropped or deferred by a rule of the design, and those that need no
+store, never raise o_fault:
 
 - Every command other than a read in the cycle of i_abort, as under Slot state. A read in
-  that cycle is taken, so it is reported if its store is busy.
+  that cycle is taken as usual, so it is reported when its store is busy.
 - A store command that meets a zeroize. The zeroize gives way and starts again later.
 - KS_NOP, KS_OPEN, KS_COMMIT, KS_DISCARD and KS_ZEROIZE, which need no store. A COMMIT in
   mid-load fails the load by the rule under Slot state, and a ZEROIZE or DISCARD is queued.
