@@ -148,7 +148,10 @@ Faults and clear
 
 A command other than XOF_CLEAR in a cycle with o_busy high is dropped. The command under
 way ends at its usual cycle with its usual result, and o_fault pulses in the next cycle
-(a_fault_on_slip, a_fault_only_after_slip).
+(a_fault_on_slip, a_fault_only_after_slip). The words of a dropped RHO or HASH can still
+arrive from dhk_dma. Words are taken only in the phases of a RHO or HASH under way, so
+during a SAMPLE or DRAIN they change neither rho nor the word counters, and a_word_expected
+allows them until the next command is accepted.
 
 XOF_CLEAR is taken in any phase and never raises o_fault. It stops a RHO, SAMPLE, DRAIN or
 HASH at once, and in the next cycle (XOF_CLEAR_LATENCY in dhk_xof_pkg) the unit is idle:
@@ -190,7 +193,8 @@ The xof test (dv/unit/xof) runs from random initial state with assertions on:
 - reset in the middle of SAMPLE and of HASH, each followed by a command in the first
   cycle after reset,
 - command_slip: RHO, SAMPLE, DRAIN and HASH issued 1, 100 and 261 cycles into a SAMPLE
-  with drain set, SAMPLE into a DRAIN and into a HASH of each length. Each gives one
+  with drain set, the RHO and HASH followed by their words (4, and 100 with block gaps),
+  and SAMPLE into a DRAIN and into a HASH of each length. Each gives one
   o_fault pulse, the command under way keeps its latency and values, and both buffers,
   rho and the sponge are unchanged, as the drains and a later SAMPLE show,
 - clear_while_busy: XOF_CLEAR 1, 2, 30 and 200 cycles into RHO, SAMPLE, DRAIN and HASH.

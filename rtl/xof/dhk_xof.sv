@@ -186,10 +186,15 @@ module dhk_xof
   // A block is held here while the previous one permutes. The buffer is released in the
   // absorb cycle, so a word may arrive in that same cycle but not while a full block waits.
   logic [WORD_COUNT_W-1:0] words_total;
+  logic word_take;
   logic rho_word;
 
+  // Only a RHO or HASH under way takes words. The words of one that was dropped while the
+  // unit was busy would otherwise count into the command that runs.
+  assign word_take = i_word_valid && (op_r == XOF_RHO || op_r == XOF_HASH)
+      && phase_r inside {PH_RHO, PH_HASH_WAIT, PH_PERMUTE};
   assign words_total = ek_words(pset_r);
-  assign rho_word = i_word_valid &&
+  assign rho_word = word_take &&
       ((phase_r == PH_RHO) || (word_count_r >= words_total - WORD_COUNT_W'(4)));
 
   always_ff @(posedge i_clk) begin
@@ -211,7 +216,7 @@ module dhk_xof
           block_full_r <= 1'b0;
           hash_last_r  <= block_last_r;
         end
-        if (i_word_valid) begin
+        if (word_take) begin
           word_count_r <= word_count_r + 1'b1;
           if (op_r == XOF_HASH) begin
             if (block_word_r == 5'(RATE_SHA3_256 - 1) || word_count_r == words_total - 1'b1) begin
@@ -231,7 +236,7 @@ module dhk_xof
     if (cmd_accept || clear || absorb) begin
       ek_block_r <= '0;
     end
-    if (i_word_valid && op_r == XOF_HASH) begin
+    if (word_take && op_r == XOF_HASH) begin
       ek_block_r[block_word_r] <= i_word;
     end
     if (rho_word) begin
@@ -485,15 +490,25 @@ module dhk_xof
   a_command_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid |-> i_cmd.op inside {XOF_RHO, XOF_SAMPLE, XOF_DRAIN, XOF_HASH, XOF_CLEAR});
+  // The words of a RHO or HASH that was dropped may still come, and are ignored
+  logic stream_dropped_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || cmd_accept || clear) begin
+      stream_dropped_r <= 1'b0;
+    end else if (cmd_slip && i_cmd.op inside {XOF_RHO, XOF_HASH}) begin
+      stream_dropped_r <= 1'b1;
+    end
+  end
+
   a_word_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_word_valid |-> phase_r inside {PH_RHO, PH_HASH_WAIT, PH_PERMUTE} &&
-      (op_r == XOF_RHO || op_r == XOF_HASH));
+      i_word_valid && !stream_dropped_r |-> word_take);
   a_word_not_over_full_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_word_valid && block_full_r |-> absorb);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) word_take && block_full_r |-> absorb);
   a_ek_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_word_valid && op_r == XOF_HASH |-> word_count_r < words_total);
+      word_take && op_r == XOF_HASH |-> word_count_r < words_total);
   a_fill_and_drain_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       write && drain_active_r |-> fill_buffer_r != drain_buffer_r);

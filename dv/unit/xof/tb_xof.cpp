@@ -372,7 +372,8 @@ bool drained_equals(Bench& bench, int buffer, const uint8_t rho[32], int i, int 
 
 // COMMAND SLIP
 // A command issued while the unit is busy is dropped with one o_fault pulse, and the command
-// under way ends at its usual cycle with the model's values. Afterwards the dropped command
+// under way ends at its usual cycle with the model's values. A dropped RHO or HASH is
+// followed by its words, as the stream from dhk_dma would be. Afterwards the dropped command
 // has left no trace: rho, both buffers and the sponge are those of the command that ran.
 void command_slip(Bench& bench) {
   long& tb_checks = bench.tb_checks;
@@ -405,8 +406,15 @@ void command_slip(Bench& bench) {
       sample.column = 1;
       sample.buffer = 0;
       sample.drain = true;
+      // The dropped RHO or HASH still gets its words, which must go nowhere
+      std::vector<std::pair<long, uint64_t>> stray;
+      int stray_words = slips[n].op == XOF_RHO ? 4 : slips[n].op == XOF_HASH ? 100 : 0;
+      for (int w = 0; w < stray_words; ++w) {
+        long offset = at + 1 + w + 7 * (w / 17);
+        if (offset < SAMPLE_LATENCY) stray.emplace_back(offset, bench.rand64());
+      }
       bench.coefs.clear();
-      long latency = bench.run(sample, {}, false, -1, &slips[n], at);
+      long latency = bench.run(sample, stray, false, -1, &slips[n], at);
       bench.idle(2);
       TB_CHECK(bench.slip_busy, "slip %zu at %ld found the unit idle", n, at);
       TB_CHECK(latency == SAMPLE_LATENCY, "SAMPLE with slip %zu at %ld: latency %ld", n, at, latency);
