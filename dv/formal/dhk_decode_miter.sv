@@ -20,6 +20,7 @@ module dhk_decode_miter
     input logic     [COPIES-1:0][RAND_W_DECODE-1:0] i_rand,
 
     // COMPARED OUTPUTS
+    output logic [COPIES-1:0] o_fault,
     output logic [COPIES-1:0] o_bit_valid,
     output logic [COPIES-1:0] o_msg_valid
 );
@@ -34,6 +35,7 @@ module dhk_decode_miter
         .i_rst_n     (i_rst_n),
         .i_cmd_valid (i_cmd_valid),
         .i_cmd       (i_cmd),
+        .o_fault     (o_fault[c]),
         .i_coef_valid(i_coef_valid),
         .i_coef      (i_coef[c]),
         .i_rand      (i_rand[c]),
@@ -45,12 +47,15 @@ module dhk_decode_miter
   end
 
   // PROPERTIES
+  logic p_fault;
   logic p_bit_valid;
   logic p_msg_valid;
   logic p_lane_tokens;
   logic p_count;
   logic p_msg_state;
+  logic p_fault_state;
 
+  assign p_fault = o_fault[0] == o_fault[1];
   assign p_bit_valid = o_bit_valid[0] == o_bit_valid[1];
   assign p_msg_valid = o_msg_valid[0] == o_msg_valid[1];
 
@@ -62,16 +67,19 @@ module dhk_decode_miter
   assign p_lane_tokens = `SAME(u_lane.valid_r);
   assign p_count = `SAME(count_r);
   assign p_msg_state = `SAME(msg_valid_r);
+  assign p_fault_state = `SAME(fault_r);
 
   `undef SAME
 
   // ASSERTIONS
   `DHK_MITER_RESET
 
+  `DHK_MITER_SAME(a_fault, p_fault)
   `DHK_MITER_SAME(a_bit_valid, p_bit_valid)
   `DHK_MITER_SAME(a_msg_valid, p_msg_valid)
   `DHK_MITER_SAME(a_lane_tokens, p_lane_tokens)
   `DHK_MITER_SAME(a_count, p_count)
   `DHK_MITER_SAME(a_msg_state, p_msg_state)
+  `DHK_MITER_SAME(a_fault_state, p_fault_state)
 
 endmodule

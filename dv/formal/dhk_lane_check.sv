@@ -5,6 +5,7 @@ module dhk_lane_check
 (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
+    input  logic                       i_clear,
     input  logic                       i_valid,
     input  coef_sh_t                   i_x,
     input  code_t                      i_c,
@@ -19,6 +20,7 @@ module dhk_lane_check
   dhk_lane_core u_core (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
+      .i_clear (i_clear),
       .i_valid (i_valid),
       .i_x     (i_x),
       .i_c     (i_c),
@@ -28,6 +30,7 @@ module dhk_lane_check
       .i_ext_a ('0),
       .i_ext_b ('0),
       .o_ext_c (),
+      .o_busy  (),
       .o_valid (o_valid),
       .o_match (o_match)
   );

@@ -21,6 +21,7 @@ module dhk_mkeccak_miter
     input logic    [COPIES-1:0][RAND_W_MKECCAK-1:0] i_rand,
 
     // COMPARED OUTPUTS
+    output logic [COPIES-1:0] o_fault,
     output logic [COPIES-1:0] o_busy,
     output logic [COPIES-1:0] o_done,
     output logic [COPIES-1:0] o_pub_req,
@@ -41,6 +42,7 @@ module dhk_mkeccak_miter
         .i_rst_n     (i_rst_n),
         .i_cmd_valid (i_cmd_valid),
         .i_cmd       (i_cmd),
+        .o_fault     (o_fault[c]),
         .o_busy      (o_busy[c]),
         .o_done      (o_done[c]),
         .i_seed      (i_seed[c]),
@@ -59,6 +61,7 @@ module dhk_mkeccak_miter
   end
 
   // PROPERTIES
+  logic p_fault;
   logic p_busy;
   logic p_done;
   logic p_pub_req;
@@ -76,7 +79,9 @@ module dhk_mkeccak_miter
   logic p_finish;
   logic p_rand_state;
   logic p_lane_state;
+  logic p_fault_state;
 
+  assign p_fault = o_fault[0] == o_fault[1];
   assign p_busy = o_busy[0] == o_busy[1];
   assign p_done = o_done[0] == o_done[1];
   assign p_pub_req = o_pub_req[0] == o_pub_req[1];
@@ -100,12 +105,14 @@ module dhk_mkeccak_miter
   assign p_finish = `SAME(finish_r);
   assign p_rand_state = `SAME(rand_req_r);
   assign p_lane_state = `SAME(lane_valid_r);
+  assign p_fault_state = `SAME(fault_r);
 
   `undef SAME
 
   // ASSERTIONS
   `DHK_MITER_RESET
 
+  `DHK_MITER_SAME(a_fault, p_fault)
   `DHK_MITER_SAME(a_busy, p_busy)
   `DHK_MITER_SAME(a_done, p_done)
   `DHK_MITER_SAME(a_pub_req, p_pub_req)
@@ -123,5 +130,6 @@ module dhk_mkeccak_miter
   `DHK_MITER_SAME(a_finish, p_finish)
   `DHK_MITER_SAME(a_rand_state, p_rand_state)
   `DHK_MITER_SAME(a_lane_state, p_lane_state)
+  `DHK_MITER_SAME(a_fault_state, p_fault_state)
 
 endmodule

@@ -24,6 +24,7 @@ module dhk_pams_miter
     input key_sh_t  [COPIES-1:0]                  i_key_bar,
 
     // COMPARED OUTPUTS
+    output logic [COPIES-1:0] o_fault,
     output logic [COPIES-1:0] o_key_valid
 );
 
@@ -35,6 +36,7 @@ module dhk_pams_miter
         .i_rst_n     (i_rst_n),
         .i_cmd_valid (i_cmd_valid),
         .i_cmd       (i_cmd),
+        .o_fault     (o_fault[c]),
         .i_coef_valid(i_coef_valid),
         .i_coef      (i_coef[c]),
         .i_code      (i_code[c]),
@@ -47,11 +49,16 @@ module dhk_pams_miter
   end
 
   // PROPERTIES
+  logic p_fault;
   logic p_key_valid;
   logic p_busy;
   logic p_step;
   logic p_key_state;
+  logic p_lane_tokens;
+  logic p_flag_tokens;
+  logic p_fault_state;
 
+  assign p_fault = o_fault[0] == o_fault[1];
   assign p_key_valid = o_key_valid[0] == o_key_valid[1];
 
   // STATE OF BOTH COPIES
@@ -62,15 +69,22 @@ module dhk_pams_miter
   assign p_busy = `SAME(busy_r);
   assign p_step = `SAME(step_r);
   assign p_key_state = `SAME(key_valid_r);
+  assign p_lane_tokens = `SAME(u_lane.valid_r);
+  assign p_flag_tokens = `SAME(flag_sent_r);
+  assign p_fault_state = `SAME(fault_r);
 
   `undef SAME
 
   // ASSERTIONS
   `DHK_MITER_RESET
 
+  `DHK_MITER_SAME(a_fault, p_fault)
   `DHK_MITER_SAME(a_key_valid, p_key_valid)
   `DHK_MITER_SAME(a_busy, p_busy)
   `DHK_MITER_SAME(a_step, p_step)
   `DHK_MITER_SAME(a_key_state, p_key_state)
+  `DHK_MITER_SAME(a_lane_tokens, p_lane_tokens)
+  `DHK_MITER_SAME(a_flag_tokens, p_flag_tokens)
+  `DHK_MITER_SAME(a_fault_state, p_fault_state)
 
 endmodule

@@ -26,16 +26,19 @@ module dhk_poly_miter
 
     // HANDSHAKES OF BOTH COPIES
     output logic [COPIES-1:0] o_busy,
+    output logic [COPIES-1:0] o_fault,
     output logic [COPIES-1:0] o_out_valid,
     output logic [COPIES-1:0] o_pub_valid
 );
 
   // OUTPUTS OF BOTH COPIES
   logic [COPIES-1:0] busy;
+  logic [COPIES-1:0] fault;
   logic [COPIES-1:0] out_valid;
   logic [COPIES-1:0] pub_valid;
 
   assign o_busy = busy;
+  assign o_fault = fault;
   assign o_out_valid = out_valid;
   assign o_pub_valid = pub_valid;
 
@@ -49,6 +52,7 @@ module dhk_poly_miter
         .i_cmd_valid        (i_cmd_valid),
         .i_cmd              (i_cmd),
         .o_busy             (busy[c]),
+        .o_fault            (fault[c]),
         .i_dma_valid        (i_dma_valid),
         .i_dma_coef         (i_dma_coef[c]),
         .i_xof_valid        (i_xof_valid),
@@ -90,12 +94,15 @@ module dhk_poly_miter
       && g_copy[0].u_poly.u_ctrl.read_r == g_copy[1].u_poly.u_ctrl.read_r
       && g_copy[0].u_poly.u_ctrl.ctl_r == g_copy[1].u_poly.u_ctrl.ctl_r
       && g_copy[0].u_poly.u_ctrl.out_valid_r == g_copy[1].u_poly.u_ctrl.out_valid_r
-      && g_copy[0].u_poly.u_ctrl.pub_valid_r == g_copy[1].u_poly.u_ctrl.pub_valid_r;
+      && g_copy[0].u_poly.u_ctrl.unmask_en_r == g_copy[1].u_poly.u_ctrl.unmask_en_r
+      && g_copy[0].u_poly.u_ctrl.pub_valid_r == g_copy[1].u_poly.u_ctrl.pub_valid_r
+      && g_copy[0].u_poly.u_ctrl.fault_r == g_copy[1].u_poly.u_ctrl.fault_r;
 
   // PROPERTIES
   `DHK_MITER_START
 
   `DHK_MITER_EQUAL(a_same_busy, busy[0] == busy[1])
+  `DHK_MITER_EQUAL(a_same_fault, fault[0] == fault[1])
   `DHK_MITER_EQUAL(a_same_out_valid, out_valid[0] == out_valid[1])
   `DHK_MITER_EQUAL(a_same_pub_valid, pub_valid[0] == pub_valid[1])
   `DHK_MITER_EQUAL(a_same_control, same_control)

@@ -8,6 +8,7 @@ module dhk_decode
     input  logic                            i_rst_n,
     input  logic                            i_cmd_valid,
     input  decode_cmd_t                     i_cmd,
+    output logic                            o_fault,       // a START was dropped
     input  logic                            i_coef_valid,
     input  coef_sh_t                        i_coef,        // w, three shares, coefficient 0 first
     input  logic        [RAND_W_DECODE-1:0] i_rand,
@@ -24,6 +25,28 @@ module dhk_decode
     $error("RAND_W_DECODE must equal the lane draw");
   end
 
+  // COMMANDS
+  // START needs an empty lane and is dropped otherwise. CLEAR is taken in any state.
+  logic lane_busy;
+  logic cmd_start;
+  logic cmd_clear;
+  logic cmd_drop;
+  logic fault_r;
+
+  assign cmd_clear = i_cmd_valid && i_cmd.op == DECODE_OP_CLEAR;
+  assign cmd_drop  = i_cmd_valid && i_cmd.op == DECODE_OP_START && lane_busy;
+  assign cmd_start = i_cmd_valid && i_cmd.op == DECODE_OP_START && !lane_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_r <= 1'b0;
+    end else begin
+      fault_r <= cmd_drop;
+    end
+  end
+
+  assign o_fault = fault_r;
+
   // COMPARISON LANE
   // Compress_1(w) = 1 exactly for w in [833, 2496], the interval of c = 1 at d = 1.
   logic lane_valid;
@@ -33,6 +56,7 @@ module dhk_decode
   dhk_lane_core u_lane (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
+      .i_clear (cmd_clear),
       .i_valid (i_coef_valid),
       .i_x     (i_coef),
       .i_c     (code_t'(1)),
@@ -42,6 +66,7 @@ module dhk_decode
       .i_ext_a ('0),
       .i_ext_b ('0),
       .o_ext_c (unused_ext_c),
+      .o_busy  (lane_busy),
       .o_valid (lane_valid),
       .o_match (lane_match)
   );
@@ -51,22 +76,17 @@ module dhk_decode
 
   // MESSAGE REGISTER
   // Bits shift in from the top, so after 256 results coefficient 0 sits in bit 0.
-  logic cmd_start;
-  logic cmd_clear;
   logic [COUNT_W-1:0] count_r;
   key_sh_t msg_r;
   logic msg_valid_r;
-
-  assign cmd_start = i_cmd_valid && i_cmd.op == DECODE_OP_START;
-  assign cmd_clear = i_cmd_valid && i_cmd.op == DECODE_OP_CLEAR;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
       msg_valid_r <= 1'b0;
     end else begin
-      msg_valid_r <= lane_valid && count_r == '1;
-      if (cmd_start) begin
+      msg_valid_r <= lane_valid && count_r == '1 && !cmd_clear;
+      if (cmd_start || cmd_clear) begin
         count_r <= '0;
       end else if (lane_valid) begin
         count_r <= count_r + COUNT_W'(1);
@@ -89,10 +109,13 @@ module dhk_decode
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_start_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_start |-> !lane_valid);
-  a_clear_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_clear |-> !lane_valid);
+  a_fault_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(cmd_drop));
+  a_drop_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_drop |=> o_fault);
+  a_clear_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_clear |=> !lane_busy && count_r == '0 && !o_msg_valid && msg_r == '0);
 
   // LATENCY
   // o_msg_valid times G and the message load of the sequencer, so the lane depth is held to
@@ -100,7 +123,7 @@ module dhk_decode
   logic [COUNT_W-1:0] taken_r;  // coefficients in since DECODE_OP_START
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || cmd_start) begin
+    if (!i_rst_n || cmd_start || cmd_clear) begin
       taken_r <= '0;
     end else if (i_coef_valid) begin
       taken_r <= taken_r + COUNT_W'(1);
@@ -108,10 +131,10 @@ module dhk_decode
   end
 
   a_bit_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cmd_clear)
       i_coef_valid |-> ##DECODE_BIT_LATENCY o_bit_valid);
   a_msg_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cmd_clear)
       i_coef_valid && taken_r == '1 |-> ##1 !o_msg_valid [* DECODE_MSG_LATENCY - 1] ##1 o_msg_valid);
 `endif
 

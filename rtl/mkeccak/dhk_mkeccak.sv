@@ -8,6 +8,7 @@ module dhk_mkeccak
     input  logic                            i_rst_n,
     input  logic                            i_cmd_valid,
     input  mk_cmd_t                         i_cmd,
+    output logic                            o_fault,       // a command was dropped
     output logic                            o_busy,
     output logic                            o_done,
     input  key_sh_t                         i_seed,        // d, m, m' or z
@@ -53,6 +54,7 @@ module dhk_mkeccak
   logic feed_r;
   logic insert_r;
   logic rand_req_r;
+  logic fault_r;
 
   // DATA REGISTERS
   key_sh_t seed_r;  // r or sigma, for PRF
@@ -66,7 +68,9 @@ module dhk_mkeccak
   word64_sh_t abs_value_r;
 
   // COMMAND DECODE
+  logic cmd_clear;
   logic cmd_accept;
+  logic cmd_drop;
   logic [4:0] rate_last;
   logic last_block;
   logic seed_slot;
@@ -78,7 +82,10 @@ module dhk_mkeccak
   logic perm_end;
   logic finish_last;
 
-  assign cmd_accept = i_cmd_valid && ((phase_r == PH_IDLE) || o_done);
+  // MK_CLEAR is taken in any state. Any other command while busy is dropped and reported.
+  assign cmd_clear = i_cmd_valid && i_cmd.op == MK_CLEAR;
+  assign cmd_accept = cmd_clear || (i_cmd_valid && ((phase_r == PH_IDLE) || o_done));
+  assign cmd_drop = i_cmd_valid && !cmd_accept;
   assign rate_last = (cmd_r.op == MK_G) ? 5'(RATE_SHA3_512 - 1) : 5'(RATE_SHAKE256 - 1);
   assign last_block = (cmd_r.op != MK_J) || (block_r == j_blocks(cmd_r.pset) - 4'd1);
   assign seed_slot = (block_r == 4'd0) && (slot_r < 5'd4);
@@ -205,6 +212,9 @@ module dhk_mkeccak
       slot_nxt   = '0;
       block_nxt  = '0;
       word_nxt   = '0;
+      round_nxt  = '0;
+      step_nxt   = '0;
+      gap_nxt    = '0;
       finish_nxt = '0;
       phase_nxt  = (i_cmd.op == MK_CLEAR) ? PH_FINISH : PH_ABSORB;
     end
@@ -224,6 +234,7 @@ module dhk_mkeccak
       feed_r <= 1'b0;
       insert_r <= 1'b0;
       rand_req_r <= 1'b0;
+      fault_r <= 1'b0;
     end else begin
       if (cmd_accept) begin
         cmd_r <= i_cmd;
@@ -239,9 +250,11 @@ module dhk_mkeccak
       feed_r <= (phase_nxt == PH_PERMUTE) && (step_nxt >= 4'd1) && (step_nxt <= 4'(CHI_GROUPS));
       insert_r <= (phase_nxt == PH_PERMUTE) && (step_nxt >= 4'(1 + AND_LATENCY));
       rand_req_r <= (phase_nxt == PH_PERMUTE) && (step_nxt < 4'(CHI_GROUPS));
+      fault_r <= cmd_drop;
     end
   end
 
+  assign o_fault = fault_r;
   assign o_busy = (phase_r != PH_IDLE) && !o_done;
   assign o_done = (phase_r == PH_FINISH) && finish_last;
   assign o_rand_req = rand_req_r;
@@ -249,14 +262,15 @@ module dhk_mkeccak
 
   // ABSORB LANE
   // Seed and padding go through a register so that they land together with the public word
-  // that was requested in the same slot.
+  // that was requested in the same slot. A lane in flight at MK_CLEAR is not absorbed, because
+  // it would put seed bits into the cleared state. Its public word still arrives and is ignored.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       abs_valid_r <= 1'b0;
       abs_pub_r   <= 1'b0;
       abs_lane_r  <= '0;
     end else begin
-      abs_valid_r <= (phase_r == PH_ABSORB) && (slot_r <= rate_last);
+      abs_valid_r <= (phase_r == PH_ABSORB) && (slot_r <= rate_last) && !cmd_accept;
       abs_pub_r   <= o_pub_req;
       abs_lane_r  <= slot_r;
     end
@@ -349,7 +363,7 @@ module dhk_mkeccak
     if (!i_rst_n) begin
       lane_valid_r <= 1'b0;
     end else begin
-      lane_valid_r <= emit;
+      lane_valid_r <= emit && !cmd_accept;
     end
   end
 
@@ -445,15 +459,20 @@ module dhk_mkeccak
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_command_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> !o_busy);
+  a_fault_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(cmd_drop));
+  a_drop_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_drop |=> o_fault);
+  a_clear_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_clear |=> o_done && !o_busy && !feed_r && !rand_req_r && !abs_valid_r && !o_lane_valid);
   a_command_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid |-> i_cmd.op inside {MK_G, MK_J, MK_PRF, MK_CLEAR});
   a_public_word_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pub_valid == abs_pub_r);
   a_rand_before_feed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rand_req_r |=> feed_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rand_req_r && !cmd_clear |=> feed_r);
   a_feed_after_rand :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) feed_r |-> $past(rand_req_r));
   a_feed_in_permutation :
@@ -489,7 +508,7 @@ module dhk_mkeccak
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       elapsed_r != 0 && elapsed_r == latency_r |-> o_done);
   a_prf_first_lane :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cmd_clear)
       cmd_accept && i_cmd.op == MK_PRF |-> ##1 !o_lane_valid [* MK_PRF_FIRST_LANE - 1] ##1 o_lane_valid);
 
   // A held draw may reach a gadget only while its b operand is zero in both cycles, or the

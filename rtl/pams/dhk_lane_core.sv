@@ -5,6 +5,7 @@ module dhk_lane_core
 (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
+    input  logic                        i_clear,   // drops every coefficient in flight
     input  logic                        i_valid,
     input  coef_sh_t                    i_x,
     input  code_t                       i_c,
@@ -14,6 +15,7 @@ module dhk_lane_core
     input  bit_sh_t  [LANE_GADGETS-1:0] i_ext_a,
     input  bit_sh_t  [LANE_GADGETS-1:0] i_ext_b,
     output bit_sh_t  [LANE_GADGETS-1:0] o_ext_c,
+    output logic                        o_busy,    // a coefficient in flight
     output logic                        o_valid,
     output bit_sh_t                     o_match
 );
@@ -28,16 +30,19 @@ module dhk_lane_core
   localparam int unsigned MUL_LO_W = COEF_W + SWITCH_SPLIT;
 
   // VALID PIPELINE
+  // A clear empties the tokens, so the gadget steps close with operands and fresh bits zero
+  // together, as at the normal end of a window.
   logic [LANE_LATENCY-1:0] valid_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       valid_r <= '0;
     end else begin
       valid_r <= {valid_r[LANE_LATENCY-2:0], i_valid};
     end
   end
 
+  assign o_busy  = valid_r != '0;
   assign o_valid = valid_r[LANE_LATENCY-1];
 
   if (LANE_LATENCY != LANE_DRAW_LAST + GADGET_LATENCY + 1) begin : g_latency_check
@@ -226,7 +231,10 @@ module dhk_lane_core
   // LATENCY
   // dhk_pams and dhk_decode are scheduled from LANE_LATENCY of dhk_lane_pkg.
   a_lane_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##LANE_LATENCY o_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+      i_valid |-> ##LANE_LATENCY o_valid);
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> valid_r == '0);
 `endif
 
 endmodule

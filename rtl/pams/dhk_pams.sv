@@ -8,6 +8,7 @@ module dhk_pams
     input  logic                        i_rst_n,
     input  logic                        i_cmd_valid,
     input  pams_cmd_t                   i_cmd,
+    output logic                        o_fault,       // a command was dropped
     input  logic                        i_coef_valid,
     input  coef_sh_t                    i_coef,        // u' then v', three shares
     input  code_t                       i_code,        // public c of the same coefficient
@@ -26,6 +27,8 @@ module dhk_pams
   end
 
   // COMMANDS
+  // Every command but CLEAR is dropped during a selection, and BEGIN also while the lane or
+  // the match flag still holds a coefficient. CLEAR is taken in any state.
   logic cmd_begin;
   logic cmd_width;
   logic cmd_select;
@@ -36,8 +39,32 @@ module dhk_pams
   assign cmd_select = i_cmd_valid && i_cmd.op == PAMS_OP_SELECT;
   assign cmd_clear  = i_cmd_valid && i_cmd.op == PAMS_OP_CLEAR;
 
-  width_t width_r;
+  logic lane_busy;
+  logic [GADGET_LATENCY-1:0] flag_sent_r;  // lane results in the match flag gadget
   logic busy_r;
+  logic cmd_drop;
+  logic take_begin;
+  logic take_width;
+  logic take_select;
+  logic fault_r;
+
+  assign cmd_drop = (cmd_begin || cmd_width || cmd_select) && busy_r
+      || cmd_begin && (lane_busy || flag_sent_r != '0);
+  assign take_begin = cmd_begin && !cmd_drop;
+  assign take_width = cmd_width && !cmd_drop;
+  assign take_select = cmd_select && !cmd_drop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_r <= 1'b0;
+    end else begin
+      fault_r <= cmd_drop;
+    end
+  end
+
+  assign o_fault = fault_r;
+
+  width_t width_r;
   logic [STEP_W-1:0] step_r;
 
   always_ff @(posedge i_clk) begin
@@ -46,10 +73,13 @@ module dhk_pams
       busy_r  <= 1'b0;
       step_r  <= '0;
     end else begin
-      if (cmd_begin || cmd_width) begin
+      if (take_begin || take_width) begin
         width_r <= i_cmd.d;
       end
-      if (cmd_select) begin
+      if (cmd_clear) begin
+        busy_r <= 1'b0;
+        step_r <= '0;
+      end else if (take_select) begin
         busy_r <= 1'b1;
         step_r <= STEP_W'(1);
       end else if (busy_r) begin
@@ -78,7 +108,7 @@ module dhk_pams
     if (!i_rst_n) begin
       chunk_issue_r <= 1'b0;
     end else begin
-      chunk_issue_r <= busy_r && step_r >= STEP_W'(CHUNK_AT - 1)
+      chunk_issue_r <= !cmd_clear && busy_r && step_r >= STEP_W'(CHUNK_AT - 1)
           && step_r < STEP_W'(CHUNK_AT + SELECT_CHUNKS - 1);
     end
   end
@@ -94,6 +124,7 @@ module dhk_pams
   dhk_lane_core u_lane (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
+      .i_clear (cmd_clear),
       .i_valid (i_coef_valid),
       .i_x     (i_coef),
       .i_c     (i_code),
@@ -103,6 +134,7 @@ module dhk_pams
       .i_ext_a (ext_a),
       .i_ext_b (ext_b),
       .o_ext_c (ext_c),
+      .o_busy  (lane_busy),
       .o_valid (lane_valid),
       .o_match (lane_match)
   );
@@ -114,7 +146,6 @@ module dhk_pams
   // part_r, first in part_r[0], and a lane result that finds none in the gadget takes one
   // from there.
   logic flag_run;
-  logic [GADGET_LATENCY-1:0] flag_sent_r;  // lane results in the gadget
   logic flag_back;  // a partial flag leaves the gadget
   logic [2:0] flag_rand;
   bit_sh_t flag_a;
@@ -152,7 +183,7 @@ module dhk_pams
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || cmd_clear) begin
       flag_sent_r <= '0;
     end else begin
       flag_sent_r <= {flag_sent_r[GADGET_LATENCY-2:0], lane_valid};
@@ -164,7 +195,7 @@ module dhk_pams
     if (!i_rst_n || cmd_clear) begin
       part_r[0] <= '0;
       part_r[1] <= '0;
-    end else if (cmd_begin) begin
+    end else if (take_begin) begin
       part_r[0] <= bit_sh_t'(1);
       part_r[1] <= bit_sh_t'(1);
     end else if (lane_valid && !flag_back) begin
@@ -218,7 +249,7 @@ module dhk_pams
       key_r <= '0;
       key_valid_r <= 1'b0;
     end else begin
-      key_valid_r <= busy_r && step_r == STEP_W'(PAMS_SELECT_LATENCY - 1);
+      key_valid_r <= !cmd_clear && busy_r && step_r == STEP_W'(PAMS_SELECT_LATENCY - 1);
       for (int unsigned b = 0; b < KEY_W; b++) begin
         for (int unsigned i = 0; i < SHARES; i++) begin
           if (cmd_clear) begin
@@ -238,17 +269,20 @@ module dhk_pams
 `ifndef SYNTHESIS
   a_no_coef_while_selecting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !i_coef_valid);
-  a_no_cmd_while_selecting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> !i_cmd_valid);
+  a_fault_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(cmd_drop));
+  a_drop_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_drop |=> o_fault);
+  a_clear_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_clear |=> !busy_r && !lane_busy && flag_sent_r == '0 && !chunk_issue_r && !o_key_valid
+      && key_r == '0 && match_r == '0);
   a_width_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (cmd_begin || cmd_width) |-> i_cmd.d inside {4'd4, 4'd5, 4'd10, 4'd11});
+      (take_begin || take_width) |-> i_cmd.d inside {4'd4, 4'd5, 4'd10, 4'd11});
   a_key_valid_fixed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_select |-> ##PAMS_SELECT_LATENCY o_key_valid);
-  a_begin_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cmd_begin |-> !lane_valid && flag_sent_r == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cmd_clear)
+      take_select |-> ##PAMS_SELECT_LATENCY o_key_valid);
   a_lane_empty_at_fold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fold_issue |-> !lane_valid && !flag_sent_r[0]);

@@ -9,6 +9,7 @@ module dhk_poly
     input  logic      i_cmd_valid,
     input  poly_cmd_t i_cmd,
     output logic      o_busy,
+    output logic      o_fault,              // a command was dropped
     // public streams
     input  logic      i_dma_valid,
     input  coef_t     i_dma_coef,
@@ -40,6 +41,7 @@ module dhk_poly
       .i_rst_n      (i_rst_n),
       .i_cmd_valid  (i_cmd_valid),
       .i_cmd        (i_cmd),
+      .o_fault      (o_fault),
       .o_stream     (stream_select),
       .o_load_stream(load_select),
       .o_addend     (addend),
@@ -149,26 +151,34 @@ module dhk_poly
 
   // LATENCY
   // The sequencer issues the producer or consumer of every stream at these offsets of
-  // dhk_poly_pkg, so the stream windows of the engines are held to them.
+  // dhk_poly_pkg, so the stream windows of the engines are held to them. POLY_CLEAR cuts them.
+  logic take;
+  logic take_load;
+  logic clear;
+
+  assign take = u_ctrl.accept;
+  assign take_load = u_ctrl.load_accept;
+  assign clear = u_ctrl.clear;
+
   a_store_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && i_cmd.op == POLY_STORE |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      take && i_cmd.op == POLY_STORE |->
       ##1 !o_out_valid [* STREAM_OUT_START - 1] ##1 o_out_valid [* N] ##1 !o_out_valid);
   a_store_unmask_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && i_cmd.op == POLY_STORE && i_cmd.unmask |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      take && i_cmd.op == POLY_STORE && i_cmd.unmask |->
       ##1 !o_pub_valid [* PUB_OUT_START - 1] ##1 o_pub_valid [* N] ##1 !o_pub_valid);
   a_mul_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && i_cmd.op == POLY_MUL |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      take && i_cmd.op == POLY_MUL |->
       ##1 !ctl.stream_take [* STREAM_IN_START - 1] ##1 ctl.stream_take [* N] ##1 !ctl.stream_take);
   a_load_stream :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && i_cmd.op == POLY_LOAD && i_cmd.stream == STREAM_DMA |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      take_load && i_cmd.stream == STREAM_DMA |->
       ##1 !ctl.load_take [* STREAM_IN_START - 1] ##1 ctl.load_take [* N] ##1 !ctl.load_take);
   a_half_load_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && i_cmd.op == POLY_LOAD && i_cmd.stream inside {STREAM_CBD_HALF, STREAM_CBD_SPLIT}
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || clear)
+      take_load && i_cmd.stream inside {STREAM_CBD_HALF, STREAM_CBD_SPLIT}
       |-> ##1 !ctl.load_take [* STREAM_IN_START - 1] ##1 ctl.load_take ##1 !ctl.load_take
       ##1 ctl.load_take);
 `endif

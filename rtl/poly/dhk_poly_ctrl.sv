@@ -8,6 +8,7 @@ module dhk_poly_ctrl
     input  logic         i_rst_n,
     input  logic         i_cmd_valid,
     input  poly_cmd_t    i_cmd,
+    output logic         o_fault,
     output poly_stream_e o_stream,
     output poly_stream_e o_load_stream,
     output logic         o_addend,
@@ -30,9 +31,12 @@ module dhk_poly_ctrl
   logic busy_nxt;
   cycle_t cycle_r;  // n cycles after i_cmd_valid
   cycle_t cycle_nxt;
+  logic clear;
   logic accept;
 
-  assign accept = i_cmd_valid && i_cmd.op != POLY_LOAD && !busy_r;
+  // POLY_CLEAR is taken in any state and ends a load on the other channel as well.
+  assign clear  = i_cmd_valid && i_cmd.op == POLY_CLEAR;
+  assign accept = i_cmd_valid && i_cmd.op != POLY_LOAD && (!busy_r || clear);
 
   always_comb begin
     cmd_nxt   = cmd_r;
@@ -80,7 +84,11 @@ module dhk_poly_ctrl
     load_cmd_nxt   = load_cmd_r;
     load_busy_nxt  = load_busy_r;
     load_cycle_nxt = load_cycle_r;
-    if (load_accept) begin
+    if (clear) begin
+      load_cmd_nxt   = '0;
+      load_busy_nxt  = 1'b0;
+      load_cycle_nxt = '0;
+    end else if (load_accept) begin
       load_cmd_nxt   = i_cmd;
       load_busy_nxt  = 1'b1;
       load_cycle_nxt = cycle_t'(1);
@@ -217,7 +225,7 @@ module dhk_poly_ctrl
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || clear) begin
       tag_r <= '0;
     end else begin
       tag_r <= {tag_r[TAG_DEPTH-1:0], tag_nxt};
@@ -239,6 +247,7 @@ module dhk_poly_ctrl
 
   // Word addresses and lane phases a fixed number of cycles into the command
   word_addr_t word_from_1;
+  word_addr_t word_from_2;
   word_addr_t word_every_4_from_1;
   word_addr_t word_every_4_from_12;
   word_addr_t word_every_4_from_19;
@@ -250,6 +259,7 @@ module dhk_poly_ctrl
   logic [6:0] gamma_index;
 
   assign word_from_1 = word_addr_t'(cycle_nxt - cycle_t'(1));
+  assign word_from_2 = word_addr_t'(cycle_nxt - cycle_t'(2));
   assign word_every_4_from_1 = word_addr_t'((cycle_nxt - cycle_t'(1)) >> 2);
   assign word_every_4_from_12 = word_addr_t'((cycle_nxt - cycle_t'(12)) >> 2);
   assign word_every_4_from_19 = word_addr_t'((cycle_nxt - cycle_t'(19)) >> 2);
@@ -424,8 +434,9 @@ module dhk_poly_ctrl
           half_cycle[2:0] == 3'd7;
       ctl_nxt.load_wr_addr = word_every_8_from_15;
     end
-    ctl_nxt.load_clear = load_busy_nxt &&
-        load_cycle_nxt == op_latency(POLY_LOAD, load_cmd_nxt.stream) - cycle_t'(1);
+    // The end of POLY_CLEAR also empties the gather registers of a load it cut short.
+    ctl_nxt.load_clear = load_busy_nxt && load_cycle_nxt ==
+        op_latency(POLY_LOAD, load_cmd_nxt.stream) - cycle_t'(1) || op_clear && ctl_nxt.clear;
 
     // Store, coefficient k leaves the engines at cycle 5 + k
     if (op_store) begin
@@ -446,9 +457,11 @@ module dhk_poly_ctrl
       ctl_nxt.wr_addr = word_from_4;
     end
 
+    // The write data register is loaded one cycle ahead of its write. In cycle 1 it still holds
+    // the select of a command that the clear cut short, so the zero writes start in cycle 2.
     if (op_clear) begin
-      ctl_nxt.wr_en   = {SLOTS{in_window(cycle_nxt, 1, 64)}};
-      ctl_nxt.wr_addr = word_from_1;
+      ctl_nxt.wr_en   = {SLOTS{in_window(cycle_nxt, 2, 65)}};
+      ctl_nxt.wr_addr = word_from_2;
     end
 
     if (ctl_nxt.wr_en == '0) begin
@@ -473,18 +486,36 @@ module dhk_poly_ctrl
   assign o_ctl = ctl_r;
 
   // OUTPUT STREAM FLAGS
+  // The public flag follows the enable of the unmask point, so a coefficient it opened in the
+  // cycle of POLY_CLEAR still leaves with its flag.
   logic out_valid_r;
+  logic unmask_en_r;
   logic pub_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       out_valid_r <= 1'b0;
+      unmask_en_r <= 1'b0;
       pub_valid_r <= 1'b0;
     end else begin
       out_valid_r <= ctl_r.scatter_valid;
-      pub_valid_r <= out_valid_r && cmd_r.unmask;
+      unmask_en_r <= o_unmask_en;
+      pub_valid_r <= unmask_en_r;
     end
   end
+
+  // DROPPED COMMANDS
+  logic fault_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_r <= 1'b0;
+    end else begin
+      fault_r <= i_cmd_valid && !accept && !load_accept;
+    end
+  end
+
+  assign o_fault = fault_r;
 
   assign o_stream = cmd_r.stream;
   assign o_load_stream = load_cmd_r.stream;
@@ -525,9 +556,14 @@ module dhk_poly_ctrl
     endcase
   endfunction
 
-  a_one_command_at_a_time :
+  a_fault_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(
+      i_cmd_valid && !accept && !load_accept
+  ));
+  a_clear_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid |-> (i_cmd.op == POLY_LOAD ? !load_busy_r : !busy_r));
+      clear |=> busy_r && cmd_r.op == POLY_CLEAR && cycle_r == cycle_t'(1) && !load_busy_r
+      && tag_r == '0);
   a_load_slot_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r && load_busy_r |-> (slots_used(
       cmd_r.op, cmd_r.dst, cmd_r.src_a, cmd_r.src_b
@@ -567,7 +603,7 @@ module dhk_poly_ctrl
   a_load_idle_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !load_busy_r |-> !ctl_r.load_take && ctl_r.load_gather == '0 && !ctl_r.load_word
-      && ctl_r.load_wr_en == '0 && !ctl_r.load_clear);
+      && ctl_r.load_wr_en == '0 && (!ctl_r.load_clear || busy_r && cmd_r.op == POLY_CLEAR));
 `endif
 
 endmodule

@@ -48,9 +48,11 @@ class Bench {
   }
 
   // Streams w, checks every bit against Compress_1 and its latency, then m' against the
-  // expected bytes.
-  void run(const dhk::Poly& w, const dhk::Bytes& expect, bool gaps, const char* name) {
+  // expected bytes. With slip_at set, a second START comes with that coefficient, while the
+  // lane holds the ones before it, and must be dropped with one o_fault pulse.
+  void run(const dhk::Poly& w, const dhk::Bytes& expect, bool gaps, const char* name, int slip_at = -1) {
     command(DECODE_OP_START);
+    const long faults_before = faults_;
     std::deque<std::pair<long, bool>> pending;
     size_t next = 0;
     long last_sent = 0;
@@ -60,6 +62,11 @@ class Bench {
     while ((next < size_t(N) || !pending.empty() || !msg_seen) && cycle_ < limit) {
       const bool send = next < size_t(N) && !(gaps && rng_() % 5 == 0);
       top_->i_coef_valid = send;
+      if (send && int(next) == slip_at) {
+        top_->i_cmd_valid = 1;
+        top_->i_cmd = DECODE_OP_START;
+        slip_ = true;
+      }
       if (send) {
         const uint16_t x = w[next++];
         top_->i_coef = pack(split(x));
@@ -69,6 +76,7 @@ class Bench {
         top_->i_coef = rng_() & ((uint64_t{1} << 36) - 1);
       }
       step();
+      top_->i_cmd_valid = 0;
       if (top_->o_bit_valid) {
         TB_CHECK(!pending.empty(), "%s: bit with nothing in flight", name);
         if (pending.empty()) break;
@@ -86,7 +94,36 @@ class Bench {
       }
     }
     TB_CHECK(msg_seen, "%s: no o_msg_valid", name);
+    TB_CHECK(faults_ - faults_before == (slip_at >= 0 ? 1 : 0), "%s: %ld o_fault pulses", name,
+             faults_ - faults_before);
   }
+
+  // CLEAR with coefficients in flight: no result and no message comes out afterwards, and the
+  // message register stays zero.
+  void cut(int count) {
+    command(DECODE_OP_START);
+    for (int n = 0; n < count; ++n) {
+      top_->i_coef_valid = 1;
+      top_->i_coef = pack(split(uint16_t(rng_() % Q)));
+      top_->i_cmd_valid = n == count - 1;
+      top_->i_cmd = DECODE_OP_CLEAR;
+      step();
+    }
+    top_->i_coef_valid = 0;
+    top_->i_cmd_valid = 0;
+    sent_ = 0;
+    int late = 0;
+    for (long n = 0; n < 2 * BIT_LATENCY; ++n) {
+      step();
+      late += top_->o_bit_valid + top_->o_msg_valid;
+    }
+    TB_CHECK(late == 0, "%d results after CLEAR", late);
+    bool zero = true;
+    for (int w = 0; w < 3 * KEY_WORDS; ++w) zero &= top_->o_msg[w] == 0;
+    TB_CHECK(zero, "message register not zero after CLEAR in flight");
+  }
+
+  long faults() const { return faults_; }
 
   void check_message(const dhk::Bytes& expect, const char* name) {
     std::array<uint8_t, 32> got{};
@@ -140,7 +177,10 @@ class Bench {
 
   // i_rand is held, as dhk_rng holds its registers, except in cycles in which a coefficient
   // sent DRAW_FIRST to DRAW_LAST cycles earlier is at a gadget step.
+  // o_fault must follow a dropped command by one cycle and come at no other time.
   void step() {
+    const bool slip = slip_;
+    slip_ = false;
     sent_ = (sent_ << 1) | uint64_t(top_->i_coef_valid & 1);
     if ((sent_ >> DRAW_FIRST) & ((uint64_t{1} << (DRAW_LAST - DRAW_FIRST + 1)) - 1)) {
       for (int w = 0; w < RAND_WORDS; ++w) top_->i_rand[w] = uint32_t(rng_());
@@ -151,12 +191,16 @@ class Bench {
     top_->i_clk = 1;
     top_->eval();
     ++cycle_;
+    TB_CHECK(bool(top_->o_fault) == slip, "o_fault %d in cycle %ld", int(top_->o_fault), cycle_);
+    faults_ += top_->o_fault;
   }
 
   std::unique_ptr<Vdhk_decode_check> top_;
   std::mt19937_64 rng_;
   long cycle_ = 0;
   uint64_t sent_ = 0;  // bit j: a coefficient sent j cycles ago
+  bool slip_ = false;  // the command of this cycle must be dropped
+  long faults_ = 0;
 };
 
 // ByteEncode_1 of the Compress_1 bits, from the model's own functions.
@@ -212,5 +256,16 @@ int main(int argc, char** argv) {
   }
 
   bench.clear_and_check();
+
+  // A START while the lane is busy, then CLEAR in flight, then a normal stream
+  {
+    dhk::Poly w;
+    for (auto& x : w) x = uint16_t(rng() % Q);
+    bench.run(w, message_of(w), false, "slip", 100);
+    bench.cut(50);
+    for (auto& x : w) x = uint16_t(rng() % Q);
+    bench.run(w, message_of(w), true, "after clear");
+  }
+  TB_CHECK(bench.faults() == 1, "%ld o_fault pulses in the test", bench.faults());
   return tb::finish("decode", tb_checks);
 }

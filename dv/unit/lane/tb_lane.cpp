@@ -41,6 +41,7 @@ class Bench {
 
   void reset() {
     top_->i_rst_n = 0;
+    top_->i_clear = 0;
     top_->i_valid = 0;
     for (int i = 0; i < 4; ++i) step();
     top_->i_rst_n = 1;
@@ -201,6 +202,28 @@ class Bench {
     queue_.clear();
   }
 
+  // Coefficients cut off by i_clear, the last one in the clear cycle itself, never come out.
+  void cut(int count) {
+    for (int n = 0; n < count; ++n) {
+      top_->i_valid = 1;
+      top_->i_x = pack(split(uint16_t(rng_() % Q)));
+      top_->i_c = uint16_t(rng_() & 0xf);
+      top_->i_d = 4;
+      top_->i_clear = n == count - 1;
+      step();
+      TB_CHECK(!top_->o_valid, "output valid before the first result");
+    }
+    top_->i_valid = 0;
+    top_->i_clear = 0;
+    sent_ = 0;
+    int late = 0;
+    for (long n = 0; n < 2 * LANE_LATENCY; ++n) {
+      step();
+      late += top_->o_valid;
+    }
+    TB_CHECK(late == 0, "%d results after the clear", late);
+  }
+
   long edges() const { return edges_; }
   long matches() const { return matches_; }
 
@@ -259,6 +282,10 @@ int main(int argc, char** argv) {
 
   bench.reset();
   bench.add_random(2000);
+  bench.run(true);
+
+  bench.cut(20);
+  bench.add_random(200);
   bench.run(true);
 
   return tb::finish("lane", tb_checks);

@@ -37,6 +37,7 @@ module tb_miter_sva
     input  logic [7:0] i_mk_nonce,
     input  logic [4:0] i_mk_lane_gap,
     input  logic       i_mk_pub_valid,
+    output logic [1:0] o_mk_fault,
     output logic [1:0] o_mk_busy,
     output logic [1:0] o_mk_done,
     output logic [1:0] o_mk_pub_req,
@@ -48,6 +49,7 @@ module tb_miter_sva
     input  logic       i_decode_cmd_valid,
     input  logic       i_decode_op,
     input  logic       i_decode_coef_valid,
+    output logic [1:0] o_decode_fault,
     output logic [1:0] o_decode_bit_valid,
     output logic [1:0] o_decode_msg_valid,
 
@@ -57,6 +59,7 @@ module tb_miter_sva
     input  logic [3:0] i_pams_d,
     input  logic       i_pams_coef_valid,
     input  logic       i_pams_key_load,     // take new keys, held through a selection
+    output logic [1:0] o_pams_fault,
     output logic [1:0] o_pams_key_valid
 );
 
@@ -148,6 +151,7 @@ module tb_miter_sva
       .i_seed      (noise.mk_seed),
       .i_pub_word  (noise.mk_pub_word),
       .i_rand      (noise.mk_rand),
+      .o_fault     (o_mk_fault),
       .o_busy      (o_mk_busy),
       .o_done      (o_mk_done),
       .o_pub_req   (o_mk_pub_req),
@@ -169,6 +173,7 @@ module tb_miter_sva
       .i_coef_valid(i_decode_coef_valid),
       .i_coef      (decode_coef),
       .i_rand      (noise.decode_rand),
+      .o_fault     (o_decode_fault),
       .o_bit_valid (o_decode_bit_valid),
       .o_msg_valid (o_decode_msg_valid)
   );
@@ -199,6 +204,7 @@ module tb_miter_sva
       .i_rand      (noise.pams_rand),
       .i_key_prime (key_prime_r),
       .i_key_bar   (key_bar_r),
+      .o_fault     (o_pams_fault),
       .o_key_valid (o_pams_key_valid)
   );
 

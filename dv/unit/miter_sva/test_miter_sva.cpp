@@ -28,6 +28,9 @@ struct Counts {
   long mk_lanes = 0;
   long mk_rho = 0;
   long mk_pub = 0;
+  long mk_faults = 0;
+  long decode_faults = 0;
+  long pams_faults = 0;
   long decode_bits = 0;
   long decode_msgs = 0;
   long pams_keys = 0;
@@ -80,6 +83,13 @@ struct MkDriver {
     dut.i_mk_pub_valid = pub_req;
     pub_req = dut.o_mk_pub_req & 1;
     dut.i_mk_cmd_valid = 0;
+    // Now and then a command while busy, which is dropped unless it is MK_CLEAR
+    if ((dut.o_mk_busy & 1) && rng() % 3000 == 0) {
+      dut.i_mk_cmd_valid = 1;
+      dut.i_mk_op = rng() % 2 ? kMkClear : kMkG;
+      if (dut.i_mk_op == kMkClear) op = kMkClear;
+      return;
+    }
     if (!(dut.o_mk_busy & 1) && rng() % 8 == 0) {
       static const int ops[] = {kMkG, kMkJ, kMkPrf, kMkClear};
       op = ops[rng() % 4];
@@ -112,6 +122,13 @@ struct DecodeDriver {
       if (rng() % 4 != 0) {
         dut.i_decode_coef_valid = 1;
         --left;
+      }
+      // Now and then a START in the stream, which is dropped, or a CLEAR, which ends it. The
+      // START comes between coefficients, with the lane holding one.
+      if (rng() % 1500 == 0) {
+        dut.i_decode_op = rng() % 2;
+        dut.i_decode_cmd_valid = dut.i_decode_op == 1 || (!dut.i_decode_coef_valid && quiet < 30);
+        if (dut.i_decode_op == 1) left = 0;
       }
     } else if (quiet > kLaneLatency && !(dut.o_decode_bit_valid & 1) && rng() % 8 == 0) {
       dut.i_decode_cmd_valid = 1;
@@ -165,6 +182,12 @@ struct PamsDriver {
           dut.i_pams_cmd_valid = 1;
           dut.i_pams_op = kPamsWidth;
           dut.i_pams_d = width(rng);
+        } else if (rng() % 2000 == 0) {
+          // A BEGIN in the stream is dropped, a CLEAR ends the stream
+          dut.i_pams_cmd_valid = 1;
+          dut.i_pams_op = rng() % 2 ? kPamsClear : kPamsBegin;
+          dut.i_pams_d = width(rng);
+          if (dut.i_pams_op == kPamsClear) phase = kIdle;
         } else if (rng() % 3 != 0) {
           dut.i_pams_coef_valid = 1;
           --left;
@@ -179,6 +202,12 @@ struct PamsDriver {
         break;
       case kSelect:
         if (--wait == 0) phase = kIdle;
+        // Now and then a command during the selection, dropped unless it is a CLEAR
+        if (wait > 1 && rng() % 200 == 0) {
+          dut.i_pams_cmd_valid = 1;
+          dut.i_pams_op = rng() % 3 == 0 ? kPamsClear : kPamsSelect;
+          if (dut.i_pams_op == kPamsClear) phase = kIdle;
+        }
         break;
     }
   }
@@ -213,6 +242,9 @@ int main(int argc, char** argv) {
       TB_CHECK(same(dut.o_cbd_busy), "dhk_cbd o_busy differs at %d", cycle);
       TB_CHECK(same(dut.o_cbd_done), "dhk_cbd o_done differs at %d", cycle);
       TB_CHECK(same(dut.o_cbd_coef_valid), "dhk_cbd o_coef_valid differs at %d", cycle);
+      TB_CHECK(same(dut.o_mk_fault), "dhk_mkeccak o_fault differs at %d", cycle);
+      TB_CHECK(same(dut.o_decode_fault), "dhk_decode o_fault differs at %d", cycle);
+      TB_CHECK(same(dut.o_pams_fault), "dhk_pams o_fault differs at %d", cycle);
       TB_CHECK(same(dut.o_mk_busy), "dhk_mkeccak o_busy differs at %d", cycle);
       TB_CHECK(same(dut.o_mk_done), "dhk_mkeccak o_done differs at %d", cycle);
       TB_CHECK(same(dut.o_mk_pub_req), "dhk_mkeccak o_pub_req differs at %d", cycle);
@@ -230,6 +262,9 @@ int main(int argc, char** argv) {
       counts.mk_lanes += dut.o_mk_lane_valid & 1;
       counts.mk_rho += dut.o_mk_rho_valid & 1;
       counts.mk_pub += dut.o_mk_pub_req & 1;
+      counts.mk_faults += dut.o_mk_fault & 1;
+      counts.decode_faults += dut.o_decode_fault & 1;
+      counts.pams_faults += dut.o_pams_fault & 1;
       counts.decode_bits += dut.o_decode_bit_valid & 1;
       counts.decode_msgs += dut.o_decode_msg_valid & 1;
       counts.pams_keys += dut.o_pams_key_valid & 1;
@@ -277,6 +312,9 @@ int main(int argc, char** argv) {
   TB_CHECK(counts.mk_pub >= 100, "dhk_mkeccak asked for %ld public words", counts.mk_pub);
   TB_CHECK(counts.decode_msgs >= 10, "dhk_decode finished %ld messages", counts.decode_msgs);
   TB_CHECK(counts.pams_keys >= 10, "dhk_pams selected %ld keys", counts.pams_keys);
+  TB_CHECK(counts.mk_faults >= 2, "dhk_mkeccak dropped %ld commands", counts.mk_faults);
+  TB_CHECK(counts.decode_faults >= 2, "dhk_decode dropped %ld commands", counts.decode_faults);
+  TB_CHECK(counts.pams_faults >= 2, "dhk_pams dropped %ld commands", counts.pams_faults);
   std::printf("cbd: %ld samplings, %ld messages, %ld coefficients\n", counts.cbd_done[kCbdSample],
               counts.cbd_done[kCbdMessage], counts.cbd_coefs);
   std::printf("mkeccak: %ld G, %ld J, %ld PRF, %ld CLEAR, %ld lanes, %ld rho, %ld public words\n",

@@ -75,6 +75,7 @@ class Bench {
   }
 
   long tb_checks = 0;
+  long faults = 0;
   long perms = 0;
   long draws = 0;
   long perm_cycles_min = 1L << 30;
@@ -118,10 +119,13 @@ class Bench {
   };
 
   // With chain set, the o_done cycle is left open so that the next command is issued in it.
+  // With slip_at set, a G goes in that cycle and must be dropped with one o_fault pulse. With
+  // clear_at set, MK_CLEAR goes in that cycle and the run ends on its o_done.
   Result run(const Command& cmd, const std::vector<uint64_t>& pub_words,
              const std::vector<std::array<uint64_t, 25>>& expected_states, const char* what,
-             bool chain = false, long stop_at = -1) {
+             bool chain = false, long stop_at = -1, long slip_at = -1, long clear_at = -1) {
     Result result;
+    bool cleared = false;
     size_t next_word = 0;
     size_t next_state = 0;
     bool pub_pending = false;
@@ -149,6 +153,13 @@ class Bench {
         ++result.draws;
         ++perm_draws;
       }
+      if (cycle == slip_at || cycle == clear_at) {
+        Command other;
+        other.op = cycle == clear_at ? MK_CLEAR : MK_G;
+        top_->i_cmd = other.pack();
+        top_->i_cmd_valid = 1;
+        cleared |= cycle == clear_at;
+      }
       top_->i_clk = 0;
       top_->eval();
 
@@ -158,7 +169,7 @@ class Bench {
         perm_start = cycle;
         perm_draws = rand_pending ? 1 : 0;
       }
-      if (!permuting && was_permuting) {
+      if (!permuting && was_permuting && !cleared) {
         long length = cycle - perm_start;
         perm_cycles_min = std::min(perm_cycles_min, length);
         perm_cycles_max = std::max(perm_cycles_max, length);
@@ -175,6 +186,8 @@ class Bench {
       pub_pending = top_->o_pub_req;
       rand_pending = top_->o_rand_req;
       // Outputs in cycle 0 belong to the last command when it was chained.
+      TB_CHECK(!(cleared && cycle > clear_at && top_->o_lane_valid), "%s: PRF lane after MK_CLEAR",
+               what);
       if (top_->o_lane_valid && cycle > 0) {
         std::array<uint64_t, 3> lane{};
         for (int s = 0; s < SHARES; ++s) lane[s] = get64(top_->o_lane, 64 * s);
@@ -196,6 +209,9 @@ class Bench {
       top_->i_clk = 1;
       top_->eval();
       top_->i_cmd_valid = 0;
+      TB_CHECK(bool(top_->o_fault) == (cycle == slip_at), "%s: o_fault %d in cycle %ld", what,
+               int(top_->o_fault), cycle + 1);
+      faults += top_->o_fault;
       if (done) {
         result.latency = cycle;
         break;
@@ -203,6 +219,10 @@ class Bench {
       ++cycle;
       TB_CHECK(cycle < 10000, "%s: no o_done", what);
       if (cycle >= 10000) break;
+    }
+    if (cleared) {
+      TB_CHECK(!top_->o_busy, "%s: busy after MK_CLEAR", what);
+      return result;
     }
     TB_CHECK(next_state == expected_states.size(), "%s: %zu permutations seen, %zu expected", what,
              next_state, expected_states.size());
@@ -502,6 +522,57 @@ int main(int argc, char** argv) {
       if (v != lane_of(want, l)) equal = false;
     }
     TB_CHECK(equal, "PRF after CLEAR: seed was not cleared");
+  }
+
+  // A G while busy in J and in PRF is dropped, and MK_CLEAR in the absorb, the permutation and
+  // the squeeze returns the unit to idle with a zero state. The commands after each are checked
+  // against the model.
+  {
+    const long faults_before = bench.faults;
+    int pset = int(bench.rand64() % 3);
+    dhk::Bytes z = random_bytes(bench, 32);
+    dhk::Bytes c = random_bytes(bench, dhk::params(pset).ct_bytes);
+    dhk::Bytes in = concat(z, c);
+    Sponge sponge(136, 0x1f);
+    sponge.absorb(in);
+    Command j;
+    j.op = MK_J;
+    j.pset = pset;
+    bench.drive_seed(z);
+    auto r = bench.run(j, words_of(c), sponge.states, "J with a slip", false, -1, 100);
+    TB_CHECK(bench.recombine_key(false, "J with a slip") == dhk::shake256(in, 32),
+             "J with a slip: K-bar differs");
+    TB_CHECK(r.latency == 282L * J_BLOCKS[pset] + 1, "J with a slip: latency %ld", r.latency);
+
+    const long clear_at[3] = {3, 150, 290};
+    for (int n = 0; n < 3; ++n) {
+      Command prf;
+      prf.op = MK_PRF;
+      prf.nonce = int(bench.rand64() & 0xff);
+      prf.lane_gap = 1;
+      bench.drive_seed(random_bytes(bench, 32));
+      auto cut = bench.run(n == 0 ? j : prf, n == 0 ? words_of(c) : std::vector<uint64_t>{}, {},
+                           "MK_CLEAR in a run", false, -1, n == 2 ? 288 : -1, clear_at[n]);
+      TB_CHECK(cut.latency == clear_at[n] + 1, "MK_CLEAR in a run: done %ld cycles after the start",
+               cut.latency);
+      TB_CHECK(bench.state_is_zero(), "MK_CLEAR at %ld: state not zero", clear_at[n]);
+
+      dhk::Bytes m = random_bytes(bench, 32);
+      dhk::Bytes h = random_bytes(bench, 32);
+      dhk::Bytes g_in = concat(m, h);
+      Sponge g_sponge(72, 0x06);
+      g_sponge.absorb(g_in);
+      Command g;
+      g.op = MK_G;
+      bench.drive_seed(m);
+      auto after = bench.run(g, words_of(h), g_sponge.states, "G after MK_CLEAR");
+      dhk::Bytes expected = dhk::sha3_512(g_in);
+      TB_CHECK(bench.recombine_key(false, "G after MK_CLEAR") ==
+                   dhk::Bytes(expected.begin(), expected.begin() + 32),
+               "G after MK_CLEAR: output differs");
+      TB_CHECK(after.latency == 275, "G after MK_CLEAR: latency %ld", after.latency);
+    }
+    TB_CHECK(bench.faults - faults_before == 2, "%ld o_fault pulses", bench.faults - faults_before);
   }
 
   std::printf("permutations %ld, cycles per permutation %ld to %ld\n", bench.perms,

@@ -67,14 +67,21 @@ class Bench {
   }
 
   // Streams the job, selects and checks K against the model and the latency. Returns the
-  // recombined key.
-  Key run(const Job& job, bool gaps, const char* name) {
+  // recombined key. With slips, a BEGIN comes with coefficient 40, while the lane holds the
+  // ones before it, and a SELECT and a BEGIN come during the selection. Each one must be
+  // dropped with one o_fault pulse.
+  Key run(const Job& job, bool gaps, const char* name, bool slips = false) {
+    const long faults_before = faults_;
     load_keys(job);
     command(PAMS_OP_BEGIN, job.du);
     for (size_t n = 0; n < job.u.size(); ++n) {
       while (gaps && rng_() % 6 == 0) step();
       send(job.u[n], job.code_u[n]);
-      if (n + 1 == job.u.size() && rng_() % 2 == 0) {
+      if (slips && n == 40) {
+        drive_slip(PAMS_OP_BEGIN, job.dv);
+        step();
+        top_->i_cmd_valid = 0;
+      } else if (n + 1 == job.u.size() && rng_() % 2 == 0) {
         top_->i_cmd_valid = 1;
         top_->i_cmd = cmd_bits(PAMS_OP_WIDTH, job.dv);
         step();
@@ -96,7 +103,11 @@ class Bench {
     command(PAMS_OP_SELECT, 0);
     long cycles = 1;
     while (!top_->o_key_valid && cycles < 200) {
+      if (slips && (cycles == 10 || cycles == 30)) {
+        drive_slip(cycles == 10 ? PAMS_OP_SELECT : PAMS_OP_BEGIN, job.du);
+      }
       step();
+      top_->i_cmd_valid = 0;
       ++cycles;
     }
     TB_CHECK(cycles == SELECT_LATENCY, "%s: SELECT to o_key_valid took %ld cycles", name, cycles);
@@ -115,8 +126,52 @@ class Bench {
     TB_CHECK(!share_is_key, "%s: a share equals K", name);
     step();
     TB_CHECK(!top_->o_key_valid, "%s: o_key_valid longer than one cycle", name);
+    TB_CHECK(faults_ - faults_before == (slips ? 3 : 0), "%s: %ld o_fault pulses", name,
+             faults_ - faults_before);
     return got;
   }
+
+  // CLEAR in the middle of a selection: no key comes out and the key register stays zero.
+  void cut_select(const Job& job) {
+    load_keys(job);
+    command(PAMS_OP_BEGIN, job.du);
+    for (size_t n = 0; n < job.u.size(); ++n) {
+      send(job.u[n], job.code_u[n]);
+      step();
+    }
+    command(PAMS_OP_WIDTH, job.dv);
+    for (size_t n = 0; n < job.v.size(); ++n) {
+      send(job.v[n], job.code_v[n]);
+      step();
+    }
+    command(PAMS_OP_SELECT, 0);
+    for (int n = 0; n < 40; ++n) step();
+    command(PAMS_OP_CLEAR, 0);
+    select_draws_ = 0;
+    int keys = 0;
+    for (long n = 0; n < 2 * SELECT_LATENCY; ++n) {
+      step();
+      keys += top_->o_key_valid;
+    }
+    TB_CHECK(keys == 0, "%d keys after CLEAR in a selection", keys);
+    bool zero = true;
+    for (int w = 0; w < 3 * KEY_WORDS; ++w) zero &= top_->o_key[w] == 0;
+    TB_CHECK(zero, "key register not zero after CLEAR in a selection");
+  }
+
+  // CLEAR with coefficients in the lane. BEGIN needs an empty lane, so the run after it only
+  // passes if the clear emptied the lane.
+  void cut_lane(const Job& job) {
+    command(PAMS_OP_BEGIN, job.du);
+    for (int n = 0; n < 50; ++n) {
+      send(job.u[size_t(n)], job.code_u[size_t(n)]);
+      step();
+    }
+    command(PAMS_OP_CLEAR, 0);
+    sent_ = 0;
+  }
+
+  long faults() const { return faults_; }
 
   void clear_and_check() {
     command(PAMS_OP_CLEAR, 0);
@@ -143,6 +198,13 @@ class Bench {
     if (got == job.key_prime) return "K'";
     if (got == job.key_bar) return "K-bar";
     return "neither key";
+  }
+
+  // A command that must be dropped, driven for the next step
+  void drive_slip(int op, int d) {
+    top_->i_cmd_valid = 1;
+    top_->i_cmd = cmd_bits(op, d);
+    slip_ = true;
   }
 
   void command(int op, int d) {
@@ -204,7 +266,10 @@ class Bench {
   // i_rand is held, as dhk_rng holds its registers, except in cycles in which a coefficient
   // sent DRAW_FIRST to DRAW_LAST cycles earlier is at a gadget step, and in the cycles after
   // SELECT up to o_key_valid.
+  // o_fault must follow a dropped command by one cycle and come at no other time.
   void step() {
+    const bool slip = slip_;
+    slip_ = false;
     sent_ = (sent_ << 1) | uint64_t(top_->i_coef_valid & 1);
     const bool lane_draw = ((sent_ >> DRAW_FIRST) & ((uint64_t{1} << (DRAW_LAST - DRAW_FIRST + 1)) - 1)) != 0;
     if (lane_draw || select_draws_ > 0) {
@@ -216,6 +281,9 @@ class Bench {
     top_->eval();
     top_->i_clk = 1;
     top_->eval();
+    TB_CHECK(bool(top_->o_fault) == slip, "o_fault %d after a %s command", int(top_->o_fault),
+             slip ? "dropped" : "taken or no");
+    faults_ += top_->o_fault;
     if (!top_->i_coef_valid) idle();
     top_->i_coef_valid = 0;
   }
@@ -224,6 +292,8 @@ class Bench {
   std::mt19937_64 rng_;
   uint64_t sent_ = 0;  // bit j: a coefficient sent j cycles ago
   long select_draws_ = 0;
+  bool slip_ = false;  // the command of this step must be dropped
+  long faults_ = 0;
 };
 
 std::vector<uint16_t> decode_codes(const dhk::Bytes& bytes, size_t offset, int d, int polys) {
@@ -331,6 +401,16 @@ int main(int argc, char** argv) {
       bench.run(job, pos % 2 == 1, name);
     }
     bench.run(valid, false, "valid after mismatches");
+
+    // Dropped commands, then CLEAR in a selection and in a stream, each followed by a run
+    Job wrong = valid;
+    wrong.code_u[0] = uint16_t((wrong.code_u[0] + 1) & ((1u << wrong.du) - 1));
+    bench.run(wrong, false, "slips", true);
+    bench.cut_select(valid);
+    bench.run(valid, false, "after CLEAR in a selection");
+    bench.cut_lane(wrong);
+    bench.run(wrong, false, "after CLEAR in a stream");
+    TB_CHECK(bench.faults() == 3, "%ld o_fault pulses in the test", bench.faults());
   }
 
   bench.clear_and_check();

@@ -118,10 +118,18 @@ class Bench {
   // CLOCK
   // Inputs set for a cycle are sampled at the rising edge that ends it. Outputs are read
   // before that edge, so they belong to the same cycle.
+  // o_fault must follow a dropped command by one cycle and come at no other time.
   void cycle() {
     top_->i_clk = 0;
     top_->eval();
     check_outputs();
+    if (top_->i_rst_n) {
+      TB_CHECK(bool(top_->o_fault) == fault_due_, "%s: cycle %d of %s, o_fault %d", label_, cycle_in_command_,
+               OP_NAMES[command_.op], top_->o_fault);
+      faults_ += top_->o_fault;
+    }
+    fault_due_ = slip_now_ && top_->i_rst_n;
+    slip_now_ = false;
     top_->i_clk = 1;
     top_->eval();
     context_->timeInc(1);
@@ -168,8 +176,12 @@ class Bench {
 
   // One command from its issue cycle to the cycle before the next may be issued.
   // stream_shares[i] is what engine i is to receive, public streams use stream_public.
-  void run(const Command& cmd, const Poly& stream_public = Poly{}, const Shares& stream_shares = Shares{}) {
-    const int latency = LATENCY[cmd.op];
+  // With slip set, that command goes in cycle slip_at of the run and must be dropped. With
+  // clear_at set, POLY_CLEAR goes in that cycle and the run ends as the clear does, with every
+  // slot zero.
+  void run(const Command& cmd, const Poly& stream_public = Poly{}, const Shares& stream_shares = Shares{},
+           int slip_at = -1, const Command& slip = Command{}, int clear_at = -1) {
+    const int latency = clear_at >= 0 ? clear_at + LATENCY[POLY_CLEAR] : LATENCY[cmd.op];
     Shares out{};
     Poly pub{};
     out_seen_ = 0;
@@ -183,9 +195,18 @@ class Bench {
       drive_idle_streams();
       top_->i_cmd_valid = c == 0;
       top_->i_cmd = c == 0 ? cmd.encode() : static_cast<uint32_t>(rng_() & 0x7ffff);
+      if (c == slip_at || c == clear_at) {
+        Command clear;
+        top_->i_cmd_valid = 1;
+        top_->i_cmd = c == clear_at ? clear.encode() : slip.encode();
+        slip_now_ = c == slip_at;
+      }
 
+      // A clear ends the input streams, the slot stream one cycle after it and the public
+      // stream two cycles after it, with the coefficients the unit had already read out.
+      const bool cut = clear_at >= 0 && c > clear_at;
       const int k = c - STREAM_FIRST;
-      if (cmd.streamed() && k >= 0 && k < N) {
+      if (cmd.streamed() && k >= 0 && k < N && !cut) {
         switch (cmd.stream) {
           case STREAM_DMA:
             top_->i_dma_valid = 1;
@@ -211,8 +232,10 @@ class Bench {
       }
 
       cycle_in_command_ = c;
-      expect_out_ = cmd.op == POLY_STORE && c >= OUT_FIRST && c < OUT_FIRST + N;
-      expect_pub_ = cmd.op == POLY_STORE && cmd.unmask && c >= PUB_FIRST && c < PUB_FIRST + N;
+      expect_out_ = cmd.op == POLY_STORE && c >= OUT_FIRST && c < OUT_FIRST + N &&
+                    !(clear_at >= 0 && c > clear_at + 1);
+      expect_pub_ = cmd.op == POLY_STORE && cmd.unmask && c >= PUB_FIRST && c < PUB_FIRST + N &&
+                    !(clear_at >= 0 && c > clear_at + 2);
       expect_busy_ = c >= 1;
       check_busy_ = true;
       cycle();
@@ -226,6 +249,11 @@ class Bench {
     pub_dest_ = nullptr;
     TB_CHECK(protocol_errors_ == errors_before, "%s: port timing errors in %s", label_, OP_NAMES[cmd.op]);
 
+    if (clear_at >= 0) {
+      apply(Command{}, Poly{}, Shares{});
+      ++commands_[POLY_CLEAR];
+      return;
+    }
     if (cmd.op == POLY_STORE) {
       TB_CHECK(out_seen_ == N, "STORE slot %d: %d coefficients on o_out", cmd.src_a, out_seen_);
       TB_CHECK(pub_seen_ == (cmd.unmask ? N : 0), "STORE slot %d: %d coefficients on o_pub", cmd.src_a, pub_seen_);
@@ -489,6 +517,7 @@ class Bench {
   long mask_checks() const { return mask_checks_; }
   uint64_t cycles() const { return cycle_count_; }
   const std::array<long, 9>& commands() const { return commands_; }
+  long faults() const { return faults_; }
 
   // Reset while a command runs, then a command in the first cycle after reset.
   void reset_mid_command(const Command& cmd, int at_cycle) {
@@ -523,6 +552,9 @@ class Bench {
   bool expect_pub_ = false;
   bool expect_busy_ = false;
   bool check_busy_ = false;
+  bool slip_now_ = false;  // the command of this cycle must be dropped
+  bool fault_due_ = false;
+  long faults_ = 0;
   Shares* out_dest_ = nullptr;
   Poly* pub_dest_ = nullptr;
   int out_seen_ = 0;
@@ -726,6 +758,57 @@ void model_flow(Bench& b, int pset) {
 }
 
 // RANDOM SEQUENCE
+// Commands for a busy channel are dropped with no effect, and POLY_CLEAR in a command of
+// either channel zeroes every slot and leaves the unit idle for the next command.
+void slips_and_clears(Bench& b) {
+  b.set_label("slips");
+  const long faults_before = b.faults();
+  Poly x = b.random_poly();
+  Poly y = b.random_poly();
+  Command second;
+  second.op = POLY_NTT;
+  second.dst = 0;
+  Command load;
+  load.op = POLY_LOAD;
+  load.dst = 0;
+  load.stream = STREAM_CBD;
+  b.run(load, Poly{}, b.share(x), 30, load);
+  Command ntt;
+  ntt.op = POLY_NTT;
+  ntt.dst = 0;
+  b.run(ntt, Poly{}, Shares{}, 10, second);
+  Command store;
+  store.op = POLY_STORE;
+  store.src_a = 0;
+  store.unmask = true;
+  Command mul;
+  mul.op = POLY_MUL;
+  mul.dst = 1;
+  b.run(store, Poly{}, Shares{}, 50, mul);
+  TB_CHECK(b.last_pub() == dhk::ntt(x), "slips: NTT of the loaded slot differs from the model");
+  TB_CHECK(b.faults() - faults_before == 3, "slips: %ld o_fault pulses", b.faults() - faults_before);
+
+  b.set_label("clear in a load");
+  b.load_shared(1, b.share(y));
+  b.run(load, Poly{}, b.share(x), -1, Command{}, 100);
+  for (int slot = 0; slot < SLOTS; ++slot) b.store(slot);
+  b.set_label("clear in a transform");
+  b.load_shared(2, b.share(y));
+  ntt.dst = 2;
+  b.run(ntt, Poly{}, Shares{}, -1, Command{}, 200);
+  b.store(2, true);
+  TB_CHECK(b.last_pub() == Poly{}, "clear in a transform: slot 2 is not zero");
+  b.set_label("clear in a store");
+  b.load_shared(3, b.share(y));
+  store.src_a = 3;
+  b.run(store, Poly{}, Shares{}, -1, Command{}, 100);
+  b.set_label("after clears");
+  b.load_shared(4, b.share(x));
+  b.simple(POLY_NTT, 4);
+  b.store(4, true);
+  TB_CHECK(b.last_pub() == dhk::ntt(x), "after clears: NTT differs from the model");
+}
+
 void random_sequence(Bench& b) {
   b.set_label("random sequence");
   auto& rng = b.rng();
@@ -771,6 +854,7 @@ int main(int argc, char** argv) {
 
   directed(bench);
   for (int pset = 0; pset < 3; ++pset) model_flow(bench, pset);
+  slips_and_clears(bench);
   random_sequence(bench);
 
   std::printf("tb_poly: seed %llu, %llu cycles, %ld recombined comparisons, %ld masking checks\n",

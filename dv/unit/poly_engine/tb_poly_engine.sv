@@ -42,6 +42,7 @@ module tb_poly_engine
       .i_rst_n      (i_rst_n),
       .i_cmd_valid  (i_cmd_valid),
       .i_cmd        (cmd),
+      .o_fault      (),
       .o_stream     (stream_select),
       .o_load_stream(load_select),
       .o_addend     (addend),

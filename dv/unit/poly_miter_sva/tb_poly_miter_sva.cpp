@@ -40,6 +40,11 @@ int main(int argc, char** argv) {
   long out_cycles = 0;
   long pub_cycles = 0;
   int cleared = 0;  // slots cleared since the last reset
+  long main_at = -1000;  // issue cycle of the last command on the main channel
+  long load_at = -1000;
+  bool fault_due = false;  // a command of the last cycle was dropped
+  long faults = 0;
+  long clears_in_run = 0;
 
   dut.i_rst_n = 0;
   dut.i_dma_valid = 1;
@@ -57,13 +62,20 @@ int main(int argc, char** argv) {
       TB_CHECK((dut.o_busy & 1) == (dut.o_busy >> 1), "busy apart at %d", cycle);
       TB_CHECK((dut.o_out_valid & 1) == (dut.o_out_valid >> 1), "out valid apart at %d", cycle);
       TB_CHECK((dut.o_pub_valid & 1) == (dut.o_pub_valid >> 1), "pub valid apart at %d", cycle);
+      TB_CHECK((dut.o_fault & 1) == (dut.o_fault >> 1), "fault apart at %d", cycle);
+      TB_CHECK(bool(dut.o_fault & 1) == fault_due, "o_fault %d at %d", int(dut.o_fault & 1), cycle);
+      faults += dut.o_fault & 1;
       out_cycles += dut.o_out_valid & 1;
       pub_cycles += dut.o_pub_valid & 1;
     }
 
     // NEXT INPUTS
     dut.i_rst_n = !in_reset;
-    if (in_reset) cleared = 0;
+    fault_due = false;
+    if (in_reset) {
+      cleared = 0;
+      main_at = load_at = -1000;
+    }
     dut.i_dma_coef = coef() | coef() << 12;
     dut.i_xof_coef = coef() | coef() << 12;
     dut.i_keyslot_pub_coef = coef() | coef() << 12;
@@ -93,6 +105,23 @@ int main(int argc, char** argv) {
       dut.i_cmd = pack(op, dst, src_a, src_b, uint32_t(rng() % 2), stream, addend, unmask);
       ++issued[op];
       if (cleared < SLOTS) ++cleared;
+      (op == POLY_LOAD ? load_at : main_at) = cycle;
+    } else if (!in_reset && cleared == SLOTS && rng() % 40 == 0 &&
+               (cycle - main_at < 20 || cycle - load_at < 20)) {
+      // A command for a channel that is busy is dropped. POLY_CLEAR is taken and ends both.
+      const bool load = cycle - main_at >= 20 || (cycle - load_at < 20 && rng() % 2 == 0);
+      uint32_t op = load ? uint32_t(POLY_LOAD) : uint32_t(rng() % 8);
+      if (op == POLY_LOAD && !load) op = POLY_STORE;
+      if (!load && rng() % 4 == 0) op = POLY_CLEAR;
+      dut.i_cmd_valid = 1;
+      dut.i_cmd = pack(op, uint32_t(rng() % SLOTS), 0, 1, 0, 0, 0, 0);
+      if (op == POLY_CLEAR) {
+        main_at = cycle;
+        load_at = -1000;
+        ++clears_in_run;
+      } else {
+        fault_due = true;
+      }
     }
 
     dut.eval();
@@ -101,10 +130,13 @@ int main(int argc, char** argv) {
   }
 
   for (int op = 0; op < OPS; ++op) TB_CHECK(issued[op] > 5, "op %d issued %ld times", op, issued[op]);
+  TB_CHECK(faults > 20 && clears_in_run > 5, "%ld dropped commands, %ld clears while busy", faults,
+           clears_in_run);
   TB_CHECK(out_cycles > 1000 && pub_cycles > 500, "out %ld, pub %ld cycles", out_cycles, pub_cycles);
   std::printf("commands");
   for (int op = 0; op < OPS; ++op) std::printf(" %ld", issued[op]);
-  std::printf(", out %ld and pub %ld cycles\n", out_cycles, pub_cycles);
+  std::printf(", out %ld and pub %ld cycles, %ld dropped, %ld clears while busy\n", out_cycles,
+              pub_cycles, faults, clears_in_run);
   dut.final();
   return tb::finish("poly_miter_sva", tb_checks);
 }
