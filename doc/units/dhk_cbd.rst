@@ -204,7 +204,9 @@ i_clk            in     logic                 Clock
 i_rst_n          in     logic                 Synchronous reset, active low
 i_cmd_valid      in     logic                 Command strobe, accepted while o_busy is low
 i_cmd            in     cbd_cmd_t             Command
-o_busy           out    logic                 High from the command to the last output
+o_fault          out    logic                 One-cycle pulse in the cycle after a dropped command
+o_busy           out    logic                 High from the command to the last output, and
+                                              for the flush of CBD_CLEAR
 o_done           out    logic                 One-cycle pulse after the last output
 i_lane_valid     in     logic                 PRF lane from dhk_mkeccak
 i_lane           in     word64_sh_t           Bit i of the lane is PRF output bit i of the block
@@ -225,7 +227,45 @@ Command       Action
 ============  =======================================================================
 CBD_SAMPLE    256 coefficients from 64 eta bytes of PRF output (eta3 selects eta 3)
 CBD_MESSAGE   256 message bits to shares of 1665 m'
+CBD_CLEAR     Zero the bit buffer and the share pipeline, back to idle. Taken in any
+              state
 ============  =======================================================================
+
+Dropped commands and CBD_CLEAR
+------------------------------
+
+A CBD_SAMPLE or CBD_MESSAGE that arrives while o_busy is high is dropped and changes
+nothing, and o_fault is high in the next cycle. dhk_top ORs o_fault into i_unit_fault of
+dhk_seq, which stops the job. A run that misses a PRF lane or a message bit never ends, so
+the unit stays busy and drops every later command until CBD_CLEAR.
+
+CBD_CLEAR is taken in any state. In the cycle after it the run, the phase, the command,
+the coefficient count, the tokens, the residue stop flag, the bit buffer and the popcount
+inputs are zero, so no coefficient, o_done or draw window follows. The buffer and the
+pipeline hold shares of secret samples, and a zero is a valid sharing. The rest of the
+pipeline, the gadgets of dhk_hpc2_and, dhk_mul_arith and dhk_mod_mul included, has no clear
+of its own and runs out with zero operands and zero fresh bits. The unit stays busy for
+CBD_CLEAR_LATENCY (21) cycles, the depth from the popcount inputs to o_coef, so the
+sequencer must keep its clock enabled that long. When o_busy falls every share register is
+zero, except that the sums after the eta offset hold the public -2 in share 0.
+
+Every window closes in the clear cycle, with its operands and fresh bits zero together, as
+at the end of a run. The high carry gadget has its operands gated with the token of its
+window (high_en) as well. Its operands come from the first-level gadgets, which still put
+out a coefficient for two cycles after a clear, and without the gate it would see them with
+its fresh bits forced to zero. In a normal run both operands are zero outside the window,
+so the gate changes no value there.
+
+=========================  ============================================================
+Assertion                  Rule
+=========================  ============================================================
+a_fault_after_drop         o_fault is high only in the cycle after a dropped command
+a_drop_reported            a dropped command raises o_fault in the next cycle
+a_clear_idle               after CBD_CLEAR, no run, no o_done, no token and an empty
+                           buffer
+a_clear_flushes            CBD_CLEAR_LATENCY cycles after CBD_CLEAR every share register
+                           is zero (share 0 of the offset sums holds -2)
+=========================  ============================================================
 
 Verification
 ------------
@@ -250,6 +290,14 @@ Share       CBD statistic   Message statistic
 1           73.6            52.2
 2           66.0            62.6
 ==========  ==============  ==================
+
+The test checks o_fault in every cycle. A CBD_MESSAGE with lane 5 of an eta 3 polynomial
+is dropped with one pulse and the polynomial still matches the model. With lane 7 left out
+the unit stays busy, a CBD_SAMPLE is dropped with one pulse and starts nothing, and
+CBD_CLEAR must bring o_busy low exactly 21 cycles later with no coefficient and no o_done
+after it. CBD_CLEAR is also sent 200 cycles into an eta 3 polynomial, with coefficients in
+every stage. A polynomial and a message after the clears are checked against the model.
+These cases run after the uniformity statistics, which are therefore unchanged.
 
 The rng_cbd test connects the unit to dhk_rng as in the engine, with i_rand and i_res taken
 from o_rand_cbd and o_res_cbd and PRF lanes from the model. Three polynomials (eta 2, 3 and

@@ -38,6 +38,8 @@ Ports
 +--------------+-----+--------------+----------------------------------------------------+
 | i_cmd        | in  | decode_cmd_t | op                                                 |
 +--------------+-----+--------------+----------------------------------------------------+
+| o_fault      | out | logic        | one-cycle pulse in the cycle after a dropped START |
++--------------+-----+--------------+----------------------------------------------------+
 | i_coef_valid | in  | logic        | a coefficient of w this cycle, coefficient 0 first |
 +--------------+-----+--------------+----------------------------------------------------+
 | i_coef       | in  | coef_sh_t    | three shares, each below q                         |
@@ -63,8 +65,18 @@ Commands
 | DECODE_OP_START | Restart the bit count. Issued before the first coefficient, while no |
 |                 | result is in flight.                                                 |
 +-----------------+----------------------------------------------------------------------+
-| DECODE_OP_CLEAR | Zero the message register, while no result is in flight.             |
+| DECODE_OP_CLEAR | Zero the message register and the bit count, and drop every          |
+|                 | coefficient in the lane. Taken in any state.                         |
 +-----------------+----------------------------------------------------------------------+
+
+A START that arrives while the lane holds a coefficient (o_busy of dhk_lane_core) is
+dropped, and o_fault is high in the next cycle. The bit count and the message register keep
+their values, so the stream in flight still gives its message. CLEAR also clears the lane
+tokens (i_clear of dhk_lane_core), so no result and no o_msg_valid follow it, and the
+gadgets see zero operands and zero fresh bits from the next cycle. The unit is idle in the
+cycle after CLEAR (DECODE_CLEAR_LATENCY). a_fault_after_drop checks that o_fault is high only
+in the cycle after a dropped START, and a_clear_idle that the lane, the count, o_msg_valid and
+the message register are clear after CLEAR.
 
 Timing
 ------
@@ -89,7 +101,10 @@ see idle cycles. The test decodes w from
 real decapsulations of the model at all three sizes and compares m' with the model's m',
 runs both sides of both interval edges and random w, with and without gaps, and checks the
 latencies above, that no share of m' equals m', a START after an abandoned partial stream,
-and CLEAR.
+and CLEAR. o_fault is checked in every cycle. A START with coefficient 100 of a stream must be
+dropped with one pulse while the stream still decodes to the model's m'. CLEAR with 50
+coefficients in the lane must leave no result, no o_msg_valid and a zero message register,
+and the stream after it is checked against the model.
 
 The formal task ``decode`` in dv/formal/lane.sby proves the switched shares, anchor and
 threshold of the decoder's own lane core against their formulas at c = 1 and d = 1. With

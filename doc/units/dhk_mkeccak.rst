@@ -54,6 +54,8 @@ i_clk                   in     logic                  Clock
 i_rst_n                 in     logic                  Synchronous reset, active low
 i_cmd_valid             in     logic                  Command strobe, one cycle
 i_cmd                   in     mk_cmd_t               Command, read in the i_cmd_valid cycle
+o_fault                 out    logic                  One-cycle pulse in the cycle after a
+                                                      dropped command
 o_busy                  out    logic                  A command is running
 o_done                  out    logic                  Last cycle of a command
 i_seed                  in     key_sh_t               Secret seed (d, m, m' or z)
@@ -111,7 +113,32 @@ MK_PRF always absorbs that saved seed. With gap = lane_gap + 1, MK_PRF takes
 
 The latency L is counted from the i_cmd_valid cycle (cycle 0). o_done is high in cycle
 L, o_busy is high in cycles 1 to L - 1, and the next command may be issued in cycle L or
-later. A command issued while o_busy is high is ignored and is asserted against.
+later.
+
+Dropped commands and MK_CLEAR
+-----------------------------
+
+A command other than MK_CLEAR that arrives while o_busy is high is dropped and changes
+nothing, and o_fault is high in the next cycle. dhk_top ORs o_fault into i_unit_fault of
+dhk_seq, which stops the job.
+
+MK_CLEAR is taken in any state, also in the middle of an absorb, a permutation or a
+squeeze. It zeroes the state at once, clears every count, and runs its FINISH cycle as
+from idle, which zeroes the saved seed and o_lane. o_done follows in the next cycle
+(MK_CLEAR_LATENCY) and o_busy is low from then on. An absorb lane or PRF lane that is in
+flight in the clear cycle is not taken, so no seed bits enter the cleared state and no lane
+leaves after the clear. A public word requested in that cycle still arrives and is ignored.
+The chi gadgets see zero operands and zero fresh bits from the next cycle, as at the end of
+a round, and a draw requested in the clear cycle goes unused.
+
+======================  ===========================================================
+Assertion               Rule
+======================  ===========================================================
+a_fault_after_drop      o_fault is high only in the cycle after a dropped command
+a_drop_reported         a dropped command raises o_fault in the next cycle
+a_clear_idle            after MK_CLEAR, o_done is high and o_busy, the feed, the
+                        draw request, the absorb lane and o_lane_valid are low
+======================  ===========================================================
 
 Timing
 ------
@@ -195,9 +222,14 @@ three PRF calls per parameter set four times over, and compares with the model:
 - the latency of every command and the cycle of every PRF lane,
 - commands issued in the o_done cycle of the previous one,
 - reset in the middle of J, followed by G in the first cycle after reset,
-- that MK_CLEAR zeroes the state and the saved seed.
+- that MK_CLEAR zeroes the state and the saved seed,
+- o_fault in every cycle, with a G dropped in the middle of J and of a PRF squeeze, after
+  which the J and PRF results still match the model,
+- MK_CLEAR in the seed absorb of J, in a PRF permutation and in a PRF squeeze, each with
+  done one cycle later, a zero state, no lane after it and a G after it that matches the
+  model.
 
-On the registered seed the test completes 177 permutations, and every one of them takes
+On the registered seed the test completes 187 permutations, and every one of them takes
 264 cycles and 115,200 fresh bits.
 
 The test reads the state register of each share domain and the phase through Verilator's

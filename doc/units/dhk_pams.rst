@@ -191,6 +191,9 @@ Ports
 +--------------+-----+-------------+-----------------------------------------------------+
 | i_cmd        | in  | pams_cmd_t  | op and width d                                      |
 +--------------+-----+-------------+-----------------------------------------------------+
+| o_fault      | out | logic       | one-cycle pulse in the cycle after a dropped        |
+|              |     |             | command                                             |
++--------------+-----+-------------+-----------------------------------------------------+
 | i_coef_valid | in  | logic       | a coefficient of u' or v' this cycle                |
 +--------------+-----+-------------+-----------------------------------------------------+
 | i_coef       | in  | coef_sh_t   | three shares, each below q                          |
@@ -224,11 +227,35 @@ Commands
 | PAMS_OP_SELECT | Fold the flag and select the key. Issued no earlier than the cycle  |
 |                | after the last coefficient.                                         |
 +----------------+---------------------------------------------------------------------+
-| PAMS_OP_CLEAR  | Zero the key register and the match bit.                            |
+| PAMS_OP_CLEAR  | Zero the key register and the match bit, and end a selection and    |
+|                | the coefficients in the lane. Taken in any state.                   |
 +----------------+---------------------------------------------------------------------+
 
-d must be 4, 5, 10 or 11. From SELECT until o_key_valid, no command and no coefficient may
-be sent. Assertions in the RTL check these rules.
+d must be 4, 5, 10 or 11. From SELECT until o_key_valid no coefficient may be sent, and
+assertions in the RTL check both rules.
+
+Dropped commands and clear
+--------------------------
+
+The unit cannot take a command other than CLEAR during a selection (SELECT until
+o_key_valid), nor a BEGIN while the lane or the match flag gadget still holds a coefficient.
+Such a command is dropped and changes nothing, and o_fault is high for one cycle after it.
+dhk_top ORs o_fault into i_unit_fault of dhk_seq, which stops the job.
+
+CLEAR is taken in any state. Besides the key register and the match bit it clears the
+selection step, the chunk bypass, the partial flag tokens and the tokens of the lane core
+(i_clear of dhk_lane_core), so no key, lane result or fold follows it. The gadgets see zero
+operands and zero fresh bits from the next cycle, as at the normal end of a window. The
+unit is idle in the cycle after CLEAR (PAMS_CLEAR_LATENCY).
+
+=====================  ===============================================================
+Assertion              Rule
+=====================  ===============================================================
+a_fault_after_drop     o_fault is high only in the cycle after a dropped command
+a_drop_reported        a dropped command raises o_fault in the next cycle
+a_clear_idle           after CLEAR the selection, lane, flag tokens, bypass, o_key_valid,
+                       key register and match bit are all clear
+=====================  ===============================================================
 
 Timing
 ------
@@ -265,13 +292,18 @@ at every width against its own code and both neighbours, and runs 20,000 random
 coefficients with gaps, codes of 2^d and above included. The recombined result is checked
 against dhk::lane_match of the model, both by the C++ test and by the concurrent assertion
 a_match, and the latency is checked for every result. A fixed x with a fixed split is sent
-256 times, and each output share must be set between 64 and 192 times.
+256 times, and each output share must be set between 64 and 192 times. Twenty coefficients
+are cut off by i_clear, the last in the clear cycle, and none of them may come out.
 
 dv/unit/pams runs real decapsulations of the model at all three sizes (valid, one bit
 flipped in u, one bit flipped in v) and checks K against the model. It then breaks one
 code at a time at ML-KEM-1024 (both ends of every polynomial, both flag parities and 40
 random positions) and checks that K-bar comes out. It also checks the latency of 47, that
-no output share equals K, and CLEAR.
+no output share equals K, and CLEAR. o_fault is checked in every cycle. A job with a BEGIN
+in its stream, and a SELECT and a BEGIN during its selection, must drop all three with one
+pulse each and still give K-bar. CLEAR in the middle of a selection must leave no key and a
+zero key register, and CLEAR with 50 coefficients in the lane must empty it, so that the
+BEGIN of the next job is taken. The jobs after both clears are checked against the model.
 
 The formal proof of the lane is split into parts that compose: the masked compare stage
 (``lane.sby`` task ``compare``), the switched shares, bounds, anchor and threshold of one

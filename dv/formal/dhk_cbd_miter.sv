@@ -24,6 +24,7 @@ module dhk_cbd_miter
     input logic       [COPIES-1:0]                    i_res_underflow,
 
     // COMPARED OUTPUTS
+    output logic [COPIES-1:0] o_fault,
     output logic [COPIES-1:0] o_busy,
     output logic [COPIES-1:0] o_done,
     output logic [COPIES-1:0] o_coef_valid
@@ -37,6 +38,7 @@ module dhk_cbd_miter
         .i_rst_n        (i_rst_n),
         .i_cmd_valid    (i_cmd_valid),
         .i_cmd          (i_cmd),
+        .o_fault        (o_fault[c]),
         .o_busy         (o_busy[c]),
         .o_done         (o_done[c]),
         .i_lane_valid   (i_lane_valid),
@@ -52,10 +54,12 @@ module dhk_cbd_miter
   end
 
   // PROPERTIES
+  logic p_fault;
   logic p_busy;
   logic p_done;
   logic p_coef_valid;
 
+  assign p_fault = o_fault[0] == o_fault[1];
   assign p_busy = o_busy[0] == o_busy[1];
   assign p_done = o_done[0] == o_done[1];
   assign p_coef_valid = o_coef_valid[0] == o_coef_valid[1];
@@ -72,6 +76,8 @@ module dhk_cbd_miter
   logic p_tokens;
   logic p_done_state;
   logic p_level;
+  logic p_flush;
+  logic p_fault_state;
 
   assign p_run = `SAME(run_r);
   assign p_phase = `SAME(phase_r);
@@ -80,12 +86,15 @@ module dhk_cbd_miter
   assign p_tokens = `SAME(valid_r);
   assign p_done_state = `SAME(done_r);
   assign p_level = `SAME(level_r);
+  assign p_flush = `SAME(flush_r);
+  assign p_fault_state = `SAME(fault_r);
 
   `undef SAME
 
   // ASSERTIONS
   `DHK_MITER_RESET
 
+  `DHK_MITER_SAME(a_fault, p_fault)
   `DHK_MITER_SAME(a_busy, p_busy)
   `DHK_MITER_SAME(a_done, p_done)
   `DHK_MITER_SAME(a_coef_valid, p_coef_valid)
@@ -96,5 +105,7 @@ module dhk_cbd_miter
   `DHK_MITER_SAME(a_tokens, p_tokens)
   `DHK_MITER_SAME(a_done_state, p_done_state)
   `DHK_MITER_SAME(a_level, p_level)
+  `DHK_MITER_SAME(a_flush, p_flush)
+  `DHK_MITER_SAME(a_fault_state, p_fault_state)
 
 endmodule

@@ -7,6 +7,7 @@ module dhk_cbd
     input  logic                           i_rst_n,
     input  logic                           i_cmd_valid,
     input  cbd_cmd_t                       i_cmd,
+    output logic                           o_fault,          // a command was dropped
     output logic                           o_busy,
     output logic                           o_done,
     // PRF lanes from dhk_mkeccak
@@ -36,7 +37,12 @@ module dhk_cbd
   logic [CBD_LATENCY-1:0] valid_r;  // extraction tokens on their way to the output
   logic done_r;
   logic done_nxt;
+  logic [FLUSH_W-1:0] flush_r;  // cycles of CBD_CLEAR still to run
+  logic fault_r;
 
+  logic busy;
+  logic cmd_clear;
+  logic cmd_drop;
   logic cmd_accept;
   logic extract;
   logic sample;
@@ -45,7 +51,11 @@ module dhk_cbd
   logic [LEVEL_W-1:0] level_view;
   logic [LEVEL_W-1:0] take_bits;
 
-  assign cmd_accept = i_cmd_valid && !run_r;
+  // CBD_CLEAR is taken in any state. Any other command while busy is dropped and reported.
+  assign busy = run_r || flush_r != '0;
+  assign cmd_clear = i_cmd_valid && i_cmd.op == CBD_CLEAR;
+  assign cmd_drop = i_cmd_valid && !cmd_clear && busy;
+  assign cmd_accept = i_cmd_valid && !cmd_clear && !busy;
   assign sample = (cmd_r.op == CBD_SAMPLE);
   assign all_taken = taken_r[COEF_COUNT_W-1];
   assign take_bits = cmd_r.eta3 ? LEVEL_W'(6) : LEVEL_W'(4);
@@ -62,7 +72,10 @@ module dhk_cbd
     run_nxt   = run_r;
     taken_nxt = taken_r;
     done_nxt  = 1'b0;
-    if (cmd_accept) begin
+    if (cmd_clear) begin
+      run_nxt   = 1'b0;
+      taken_nxt = '0;
+    end else if (cmd_accept) begin
       run_nxt   = 1'b1;
       taken_nxt = '0;
     end else if (run_r) begin
@@ -82,6 +95,13 @@ module dhk_cbd
       taken_r <= '0;
       valid_r <= '0;
       done_r  <= 1'b0;
+    end else if (cmd_clear) begin
+      run_r   <= 1'b0;
+      phase_r <= 1'b0;
+      cmd_r   <= '0;
+      taken_r <= '0;
+      valid_r <= '0;
+      done_r  <= 1'b0;
     end else begin
       run_r   <= run_nxt;
       phase_r <= cmd_accept ? 1'b0 : (run_r && !phase_r);
@@ -92,8 +112,26 @@ module dhk_cbd
     end
   end
 
-  assign o_busy = run_r;
-  assign o_done = done_r;
+  // CLEAR FLUSH
+  // CBD_CLEAR zeroes the bit buffer, the popcount inputs and every token, and the unit stays
+  // busy until the zeros have run through the gadgets and conversion pipelines to o_coef.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_r <= '0;
+      fault_r <= 1'b0;
+    end else begin
+      if (cmd_clear) begin
+        flush_r <= FLUSH_W'(CBD_CLEAR_LATENCY - 1);
+      end else if (flush_r != '0) begin
+        flush_r <= flush_r - FLUSH_W'(1);
+      end
+      fault_r <= cmd_drop;
+    end
+  end
+
+  assign o_fault = fault_r;
+  assign o_busy  = busy;
+  assign o_done  = done_r;
 
   // RESIDUE FAILURE
   // The flag rises with the first zero residues. From that cycle no secret bit is extracted
@@ -104,7 +142,7 @@ module dhk_cbd
   assign stop = i_res_underflow || stop_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || cmd_accept) begin
+    if (!i_rst_n || cmd_accept || cmd_clear) begin
       stop_r <= 1'b0;
     end else begin
       stop_r <= stop;
@@ -124,7 +162,7 @@ module dhk_cbd
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || cmd_accept || done_nxt) begin
+    if (!i_rst_n || cmd_accept || cmd_clear || done_nxt) begin
       level_r <= '0;
       for (int s = 0; s < SHARES; s++) buffer_r[s] <= '0;
     end else if (run_r && sample && (extract || i_lane_valid)) begin
@@ -164,7 +202,7 @@ module dhk_cbd
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || cmd_clear) begin
       x_r <= '0;
       y_r <= '0;
     end else if (!phase_r) begin
@@ -176,7 +214,9 @@ module dhk_cbd
   // POPCOUNT OF SIX BITS
   // maj(a, b, c) = ((a ^ b) & (b ^ c)) ^ b, one gadget each. Fresh bits are forced to zero
   // outside the two cycles in which a gadget holds a coefficient, as its operands are, so a
-  // held draw never meets an operand change. The second level then sees zero shares too.
+  // held draw never meets an operand change. The second level has its operands gated as well,
+  // because after CBD_CLEAR the first-level gadgets still put out a coefficient for two cycles
+  // while the tokens are already gone.
   logic carry_en;
   logic high_en;
   logic [CBD_RAND_W-1:0] gadget_rand;
@@ -246,8 +286,8 @@ module dhk_cbd
 
   dhk_hpc2_and u_and_high (
       .i_clk (i_clk),
-      .i_a   (x_carry ^ y_carry),
-      .i_b   (y_carry ^ low_carry),
+      .i_a   ((x_carry ^ y_carry) & {SHARES{high_en}}),
+      .i_b   ((y_carry ^ low_carry) & {SHARES{high_en}}),
       .i_rand(gadget_rand[11:9]),
       .o_c   (high_and)
   );
@@ -360,8 +400,13 @@ module dhk_cbd
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_cmd_when_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> !run_r);
+  a_fault_after_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault |-> $past(cmd_drop));
+  a_drop_reported :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_drop |=> o_fault);
+  a_command_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cmd_valid |-> i_cmd.op inside {CBD_SAMPLE, CBD_MESSAGE, CBD_CLEAR});
   a_lane_only_sampling :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lane_valid |-> run_r && sample);
   a_buffer_no_overflow :
@@ -389,11 +434,11 @@ module dhk_cbd
   // LATENCY
   // The sequencer ends the CBD enable and times the next command from these figures.
   a_done_latency :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cmd_clear)
       extract && taken_r == COEF_COUNT_W'(N - 1) |->
       ##1 !o_done [* CBD_DONE_LATENCY - 1] ##1 o_done);
   a_first_extract :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || cmd_clear)
       cmd_accept |-> ##CBD_FIRST_EXTRACT run_r && !phase_r ##1 phase_r);
 
   // FRESH DRAWS
@@ -445,6 +490,35 @@ module dhk_cbd
   a_stop_extraction_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stop && !phase_r |=> x_r == '0 && y_r == '0);
+
+  // CLEAR
+  // When o_busy falls after CBD_CLEAR, every share register of the unit holds zero and no
+  // token or draw window is open. The sums after the eta offset hold the public -eta in share 0.
+  logic shares_zero;
+
+  always_comb begin
+    shares_zero = x_r == '0 && y_r == '0 && x_sum_r[1] == '0 && y_sum_r[1] == '0
+        && x_mid_r[1] == '0 && y_mid_r[1] == '0 && value_low_r[1] == '0 && value_mid_r[1] == '0
+        && y_carry_r[1] == '0 && high_and == '0 && high_r == '0 && coef_r == '0 && message == '0;
+    for (int s = 0; s < SHARES; s++) begin
+      shares_zero &= buffer_r[s] == '0;
+      shares_zero &= offset_r[s] == ((s == 0) ? coef_t'(Q) - eta_value : '0);
+      shares_zero &= total_r[s] == offset_r[s] && total_delay_r[s] == offset_r[s];
+    end
+  end
+
+  for (genvar b = 0; b < VALUE_BITS; b++) begin : g_clear_check
+    a_clear_flushes_conversion :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        cmd_clear |-> ##CBD_CLEAR_LATENCY converted[b] == '0 && g_b2a[b].u_b2a.middle_r == '0);
+  end
+
+  a_clear_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_clear |=> !run_r && !o_done && taken_r == '0 && valid_r == '0 && level_r == '0);
+  a_clear_flushes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cmd_clear |-> ##CBD_CLEAR_LATENCY shares_zero);
 `endif
 
 endmodule

@@ -22,11 +22,13 @@ package dhk_cbd_pkg;
   localparam int CBD_FIRST_EXTRACT = 1;  // extractions in cycles 1, 3, 5 and on after the command
   localparam int CBD_DONE_LATENCY = 23;  // last extraction to o_done
   localparam int CBD_DRAW_TAIL = 10;  // last fresh residues of a coefficient after its extraction
+  localparam int CBD_CLEAR_LATENCY = CBD_LATENCY;  // CBD_CLEAR to o_busy low, pipeline flushed
 
   // BIT BUFFER
   localparam int unsigned BIT_BUFFER_W = 192;
   localparam int unsigned LEVEL_W = 8;
   localparam int unsigned COEF_COUNT_W = 9;
+  localparam int unsigned FLUSH_W = $clog2(CBD_CLEAR_LATENCY);
 
   localparam coef_t HALF_Q = coef_t'((Q + 1) / 2);  // 1665, Decompress_1 of a set bit
 

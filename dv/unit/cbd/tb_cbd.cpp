@@ -14,6 +14,10 @@ namespace {
 constexpr int kLatency = 21;  // extraction cycle to output
 constexpr int kResLanes = 18;
 constexpr int kShares = 3;
+constexpr int kClearLatency = 21;  // CBD_CLEAR to o_busy low
+constexpr int kSample = 1;
+constexpr int kMessage = 2;
+constexpr int kClear = 3;
 
 long tb_checks = 0;
 
@@ -29,6 +33,8 @@ struct Bench {
   long boolean_bits = 0;
   uint64_t fail_at = UINT64_MAX;  // residue failure from this cycle on
   std::vector<uint64_t> out_cycles;
+  bool slip_now = false;  // the command of this cycle must be dropped
+  long faults = 0;
 
   explicit Bench(uint64_t seed) : rng(seed) {}
 
@@ -58,13 +64,19 @@ struct Bench {
 
   bool phase0() const { return phase_known && ((cycle - phase_zero) % 2 == 0); }
 
+  // o_fault must follow a dropped command by one cycle and come at no other time.
   void step() {
     bool reload = phase0();
+    const bool slip = slip_now && top.i_rst_n;
+    slip_now = false;
     top.i_clk = 0;
     top.eval();
     top.i_clk = 1;
     top.eval();
     ++cycle;
+    TB_CHECK(bool(top.o_fault) == slip, "o_fault %d in cycle %llu", int(top.o_fault),
+             static_cast<unsigned long long>(cycle));
+    faults += top.o_fault;
     if (reload) refresh_randomness();
     // As dhk_rng does, the flag and the zero residues appear at the same edge and stay.
     if (cycle >= fail_at) {
@@ -93,6 +105,13 @@ struct Bench {
     top.i_cmd_valid = 0;
   }
 
+  // A command for the next step that the unit must drop, or CBD_CLEAR
+  void drive(int op, bool drop) {
+    top.i_cmd_valid = 1;
+    top.i_cmd = op << 1;
+    slip_now = drop;
+  }
+
   void set_lane(const uint64_t shares[kShares]) {
     for (int s = 0; s < kShares; ++s) {
       top.i_lane[2 * s] = static_cast<uint32_t>(shares[s]);
@@ -112,8 +131,11 @@ struct Bench {
 };
 
 // Runs one CBD polynomial with freshly shared lanes. The lanes come every gap + 1 cycles,
-// with a pause after lane 16 for eta 3 as the masked Keccak permutes between blocks.
-std::vector<std::array<uint16_t, kShares>> run_sample(Bench& b, const dhk::Bytes& prf, int eta) {
+// with a pause after lane 16 for eta 3 as the masked Keccak permutes between blocks. With
+// slip_lane set, a CBD_MESSAGE comes with that lane and must be dropped. With skip_lane set,
+// that lane never comes, and the run is left waiting for it.
+std::vector<std::array<uint16_t, kShares>> run_sample(Bench& b, const dhk::Bytes& prf, int eta,
+                                                      int slip_lane = -1, int skip_lane = -1) {
   std::vector<std::array<uint16_t, kShares>> out;
   int lanes = static_cast<int>(prf.size() / 8);
   int gap = (eta == 3) ? 20 : 31;
@@ -128,10 +150,12 @@ std::vector<std::array<uint16_t, kShares>> run_sample(Bench& b, const dhk::Bytes
     uint64_t shares[kShares] = {0, b.rng(), b.rng()};
     shares[0] = value ^ shares[1] ^ shares[2];
     b.set_lane(shares);
-    b.top.i_lane_valid = 1;
+    b.top.i_lane_valid = lane != skip_lane;
+    if (lane == slip_lane) b.drive(kMessage, true);
     b.sample_output(out);
     b.step();
     b.top.i_lane_valid = 0;
+    b.top.i_cmd_valid = 0;
     int wait = gap + ((eta == 3 && lane == 16) ? 270 : 0);
     for (int i = 0; i < wait && lane + 1 < lanes; ++i) {
       b.sample_output(out);
@@ -142,7 +166,7 @@ std::vector<std::array<uint16_t, kShares>> run_sample(Bench& b, const dhk::Bytes
     b.sample_output(out);
     b.step();
   }
-  TB_CHECK(!b.top.o_busy, "sampler still busy");
+  TB_CHECK(!b.top.o_busy == (skip_lane < 0), "sampler busy %d after the last lane", b.top.o_busy);
   return out;
 }
 
@@ -171,6 +195,24 @@ std::vector<std::array<uint16_t, kShares>> run_message(Bench& b, const std::vect
   }
   b.top.i_bit_valid = 0;
   return out;
+}
+
+// CBD_CLEAR: no coefficient after it, and o_busy low exactly kClearLatency cycles later.
+void clear(Bench& b, const char* what) {
+  b.drive(kClear, false);
+  b.step();
+  b.top.i_cmd_valid = 0;
+  int busy = 0;
+  int outputs = 0;
+  for (int i = 1; i < 2 * kClearLatency; ++i) {
+    busy += b.top.o_busy;
+    outputs += b.top.o_coef_valid;
+    TB_CHECK(bool(b.top.o_busy) == (i < kClearLatency), "%s: o_busy %d %d cycles after CBD_CLEAR", what,
+             b.top.o_busy, i);
+    b.step();
+  }
+  TB_CHECK(outputs == 0, "%s: %d coefficients after CBD_CLEAR", what, outputs);
+  TB_CHECK(!b.top.o_done, "%s: o_done after CBD_CLEAR", what);
 }
 
 uint16_t recombine(const std::array<uint16_t, kShares>& c) {
@@ -339,6 +381,58 @@ int main(int argc, char** argv) {
     still = still && b.top.o_coef == settled && !b.top.o_coef_valid && !b.top.o_busy;
   }
   TB_CHECK(still, "outputs moved while idle");
+
+  // DROPPED COMMANDS AND CBD_CLEAR
+  // A command while busy is dropped with one o_fault pulse and leaves the run as it was. A
+  // missing lane leaves the unit busy, where a command is dropped too, and CBD_CLEAR returns it
+  // to idle. So does CBD_CLEAR with coefficients in flight. Each run after a clear is checked
+  // against the model.
+  {
+    const long faults_before = b.faults;
+    auto check_poly = [](const std::vector<std::array<uint16_t, kShares>>& out, const dhk::Poly& expect,
+                         const char* what) {
+      bool match = out.size() == dhk::N;
+      for (size_t i = 0; i < out.size() && i < dhk::N; ++i) match = match && recombine(out[i]) == expect[i];
+      TB_CHECK(match, "%s: %zu coefficients, or one differs from the model", what, out.size());
+    };
+    uint8_t prf_seed[32];
+    for (auto& byte : prf_seed) byte = b.rng() & 0xFF;
+    dhk::Bytes prf2 = dhk::prf(2, prf_seed, 1);
+    dhk::Bytes prf3 = dhk::prf(3, prf_seed, 2);
+    check_poly(run_sample(b, prf3, 3, 5), dhk::sample_cbd(prf3, 3), "command while sampling");
+
+    auto stuck = run_sample(b, prf2, 2, -1, 7);
+    TB_CHECK(stuck.size() < dhk::N, "missing lane: %zu coefficients", stuck.size());
+    b.drive(kSample, true);
+    b.step();
+    b.top.i_cmd_valid = 0;
+    for (int i = 0; i < 100; ++i) {
+      TB_CHECK(b.top.o_busy && !b.top.o_coef_valid, "missing lane: the dropped command ran");
+      b.step();
+    }
+    clear(b, "missing lane");
+    check_poly(run_sample(b, prf2, 2), dhk::sample_cbd(prf2, 2), "sample after a missing lane");
+
+    b.command(kSample, true);
+    for (int i = 0; i < 200; ++i) {
+      const uint64_t shares[kShares] = {b.rng(), b.rng(), b.rng()};
+      b.set_lane(shares);
+      b.top.i_lane_valid = i % 21 == 0;
+      b.step();
+    }
+    b.top.i_lane_valid = 0;
+    clear(b, "coefficients in flight");
+    std::vector<int> bits(dhk::N);
+    for (auto& bit : bits) bit = b.rng() & 1;
+    auto out = run_message(b, bits, nullptr);
+    bool match = out.size() == dhk::N;
+    for (size_t i = 0; i < out.size() && i < dhk::N; ++i) {
+      match = match && recombine(out[i]) == dhk::decompress(static_cast<uint16_t>(bits[i]), 1);
+    }
+    TB_CHECK(match, "message after CBD_CLEAR in flight");
+    check_poly(run_sample(b, prf3, 3), dhk::sample_cbd(prf3, 3), "sample after CBD_CLEAR in flight");
+    TB_CHECK(b.faults - faults_before == 2, "%ld o_fault pulses", b.faults - faults_before);
+  }
 
   b.top.final();
   return tb::finish("cbd", tb_checks);

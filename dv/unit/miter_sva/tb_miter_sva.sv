@@ -21,10 +21,11 @@ module tb_miter_sva
     input  logic       i_cbd_eta3,
     input  logic       i_cbd_lane_valid,
     input  logic       i_cbd_bit_valid,
+    output logic [1:0] o_cbd_fault,
     output logic [1:0] o_cbd_busy,
     output logic [1:0] o_cbd_done,
     output logic [1:0] o_cbd_coef_valid,
-    output logic [7:0] o_cbd_level,         // copy 0, for the lane pacing of the driver
+    output logic [7:0] o_cbd_level,       // copy 0, for the lane pacing of the driver
     output logic       o_cbd_phase,
 
     // DHK_MKECCAK
@@ -58,7 +59,7 @@ module tb_miter_sva
     input  logic [1:0] i_pams_op,
     input  logic [3:0] i_pams_d,
     input  logic       i_pams_coef_valid,
-    input  logic       i_pams_key_load,     // take new keys, held through a selection
+    input  logic       i_pams_key_load,    // take new keys, held through a selection
     output logic [1:0] o_pams_fault,
     output logic [1:0] o_pams_key_valid
 );
@@ -123,6 +124,7 @@ module tb_miter_sva
       .i_bit       (noise.cbd_bit),
       .i_rand      (noise.cbd_rand),
       .i_res       (cbd_res),
+      .o_fault     (o_cbd_fault),
       .o_busy      (o_cbd_busy),
       .o_done      (o_cbd_done),
       .o_coef_valid(o_cbd_coef_valid)

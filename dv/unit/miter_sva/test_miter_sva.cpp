@@ -15,14 +15,15 @@ constexpr int kCycles = 400000;
 constexpr int kLaneLatency = 34;
 constexpr int kSelectLatency = 47;
 
-enum CbdOp { kCbdSample = 1, kCbdMessage = 2 };
+enum CbdOp { kCbdSample = 1, kCbdMessage = 2, kCbdClear = 3 };
 enum MkOp { kMkG = 1, kMkJ = 2, kMkPrf = 3, kMkClear = 4 };
 enum PamsOp { kPamsBegin = 0, kPamsWidth = 1, kPamsSelect = 2, kPamsClear = 3 };
 
 bool same(uint8_t pair) { return (pair & 1) == ((pair >> 1) & 1); }
 
 struct Counts {
-  long cbd_done[3] = {};
+  long cbd_done[4] = {};
+  long cbd_faults = 0;
   long cbd_coefs = 0;
   long mk_done[5] = {};
   long mk_lanes = 0;
@@ -61,9 +62,16 @@ struct CbdDriver {
       }
       return;
     }
+    // Now and then a command while busy, which is dropped unless it is CBD_CLEAR
+    if (rng() % 3000 == 0) {
+      dut.i_cbd_cmd_valid = 1;
+      dut.i_cbd_op = rng() % 2 ? kCbdClear : kCbdSample;
+      if (dut.i_cbd_op == kCbdClear) op = kCbdClear;
+      return;
+    }
     if (op == kCbdSample) {
       dut.i_cbd_lane_valid = dut.o_cbd_level <= 128 && rng() % 3 != 0;
-    } else {
+    } else if (op == kCbdMessage) {
       dut.i_cbd_bit_valid = !dut.o_cbd_phase && rng() % 4 != 0;
     }
   }
@@ -239,6 +247,7 @@ int main(int argc, char** argv) {
 
     // OUTPUTS OF THE PREVIOUS EDGE
     if (reset_seen) {
+      TB_CHECK(same(dut.o_cbd_fault), "dhk_cbd o_fault differs at %d", cycle);
       TB_CHECK(same(dut.o_cbd_busy), "dhk_cbd o_busy differs at %d", cycle);
       TB_CHECK(same(dut.o_cbd_done), "dhk_cbd o_done differs at %d", cycle);
       TB_CHECK(same(dut.o_cbd_coef_valid), "dhk_cbd o_coef_valid differs at %d", cycle);
@@ -262,6 +271,7 @@ int main(int argc, char** argv) {
       counts.mk_lanes += dut.o_mk_lane_valid & 1;
       counts.mk_rho += dut.o_mk_rho_valid & 1;
       counts.mk_pub += dut.o_mk_pub_req & 1;
+      counts.cbd_faults += dut.o_cbd_fault & 1;
       counts.mk_faults += dut.o_mk_fault & 1;
       counts.decode_faults += dut.o_decode_fault & 1;
       counts.pams_faults += dut.o_pams_fault & 1;
@@ -312,6 +322,7 @@ int main(int argc, char** argv) {
   TB_CHECK(counts.mk_pub >= 100, "dhk_mkeccak asked for %ld public words", counts.mk_pub);
   TB_CHECK(counts.decode_msgs >= 10, "dhk_decode finished %ld messages", counts.decode_msgs);
   TB_CHECK(counts.pams_keys >= 10, "dhk_pams selected %ld keys", counts.pams_keys);
+  TB_CHECK(counts.cbd_faults >= 2, "dhk_cbd dropped %ld commands", counts.cbd_faults);
   TB_CHECK(counts.mk_faults >= 2, "dhk_mkeccak dropped %ld commands", counts.mk_faults);
   TB_CHECK(counts.decode_faults >= 2, "dhk_decode dropped %ld commands", counts.decode_faults);
   TB_CHECK(counts.pams_faults >= 2, "dhk_pams dropped %ld commands", counts.pams_faults);

@@ -78,6 +78,7 @@ module dhk_rng_cbd_tb
       .i_rst_n        (i_rst_n),
       .i_cmd_valid    (i_cbd_cmd_valid),
       .i_cmd          (i_cbd_cmd),
+      .o_fault        (),
       .o_busy         (o_cbd_busy),
       .o_done         (cbd_done),
       .i_lane_valid   (i_lane_valid),
