@@ -448,36 +448,40 @@ covers a 264-cycle permutation, and a J of 3,385 cycles, at depth 2.
      - result
    * - dhk_cbd
      - cbd_miter.sby
-     - ``o_busy``, ``o_done``, ``o_coef_valid``
-     - ``run_r``, ``phase_r``, ``cmd_r``, ``taken_r``, ``valid_r``, ``done_r``, ``level_r``
-     - 97
-     - prove, 3 to 6 s
+     - ``o_fault``, ``o_busy``, ``o_done``, ``o_coef_valid``
+     - ``run_r``, ``phase_r``, ``cmd_r``, ``taken_r``, ``valid_r``, ``done_r``, ``level_r``,
+       ``flush_r``, ``fault_r``
+     - 101
+     - prove, 1 s
    * - dhk_mkeccak
      - mkeccak_miter.sby
-     - ``o_busy``, ``o_done``, ``o_pub_req``, ``o_rand_req``, ``o_lane_valid``,
-       ``o_rho_valid``
+     - ``o_fault``, ``o_busy``, ``o_done``, ``o_pub_req``, ``o_rand_req``,
+       ``o_lane_valid``, ``o_rho_valid``
      - ``cmd_r``, ``phase_r``, ``slot_r``, ``block_r``, ``word_r``, ``round_r``,
-       ``step_r``, ``gap_r``, ``finish_r``, ``rand_req_r``, ``lane_valid_r``
-     - 134
-     - prove, 22 to 34 s
+       ``step_r``, ``gap_r``, ``finish_r``, ``rand_req_r``, ``lane_valid_r``, ``fault_r``
+     - 121
+     - prove, 10 s
    * - dhk_decode
      - decode_miter.sby
-     - ``o_bit_valid``, ``o_msg_valid``
-     - ``u_lane.valid_r``, ``count_r``, ``msg_valid_r``
-     - 91
-     - prove, 8 to 12 s
+     - ``o_fault``, ``o_bit_valid``, ``o_msg_valid``
+     - ``u_lane.valid_r``, ``count_r``, ``msg_valid_r``, ``fault_r``
+     - 89
+     - prove, 2 s
    * - dhk_pams
      - pams_miter.sby
-     - ``o_key_valid``
-     - ``busy_r``, ``step_r``, ``key_valid_r``
-     - 20
-     - prove, 15 to 23 s
+     - ``o_fault``, ``o_key_valid``
+     - ``busy_r``, ``step_r``, ``key_valid_r``, ``u_lane.valid_r``, ``flag_sent_r``,
+       ``fault_r``
+     - 91
+     - prove, 6 s
 
 All four run ``smtbmc yices`` in ``prove`` mode at depth 2 under ``make formal``, with a
 900 s limit in each ``.sby``. A pass is a k-induction proof, so it holds at every depth.
 The times are wall clock on the shared machine, the longer figure under heavier load, and
-are mostly elaboration. The solver takes under a second. The flop bits are those of both
-copies after the cone reduction. The invariant registers are internal names, so a unit
+are mostly elaboration. The solver takes under a second. The flop bits are the $dff bits of
+both copies in the prepared model (``model/design.il``), after the cone reduction. The lane
+tokens and the flag tokens of dhk_pams entered the cone with o_fault, because a BEGIN is
+dropped while either holds a coefficient. The invariant registers are internal names, so a unit
 change that renames one makes its miter fail to elaborate, and the list must then be
 brought up to date.
 
@@ -495,10 +499,11 @@ The same wrappers carry the equality assertions as concurrent SVA. Both forms of
 assertion, and the reset of the first cycle under ``FORMAL``, come from the macros of
 ``dv/formal/dhk_miter_rules.svh``. ``miter_sva`` drives all four from
 ``dv/unit/miter_sva`` with legal commands and fresh random data in each copy every cycle,
-and checks every compared pair again from C++. Its run of 400,000 cycles
-finishes 313 samplings and 323 messages in dhk_cbd, 102 G, 115 J, 128 PRF and 126 CLEAR in
-dhk_mkeccak, 1,008 messages in dhk_decode and 1,071 selections in dhk_pams. No fault was
-run against the twin.
+and checks every compared pair again from C++. Now and then it also sends a command while a
+unit is busy, which the unit drops, or the unit's clear. Its run of 400,000 cycles finishes
+291 samplings and 308 messages in dhk_cbd, 129 G, 86 J, 140 PRF and 221 CLEAR in
+dhk_mkeccak, 948 messages in dhk_decode and 978 selections in dhk_pams, and the units drop
+69, 70, 28 and 247 commands. No fault was run against the twin.
 
 The join
 ~~~~~~~~
@@ -666,7 +671,7 @@ step 2 of the base case.
      - smtbmc yices, k-induction
      - pass, unbounded (depth 4), 6 to 17 s
    * - dhk_poly
-     - ``o_busy``, ``o_out_valid``, ``o_pub_valid``, and the controller outputs into the
+     - ``o_busy``, ``o_fault``, ``o_out_valid``, ``o_pub_valid``, and the controller outputs into the
        share engines (``ctl``, stream and load selects, addend, unmask enable)
      - ``i_dma_coef``, ``i_xof_coef``, ``i_keyslot_pub_coef``, ``i_cbd_coef``,
        ``i_keyslot_coef``, read data of the 24 bank macros
@@ -754,8 +759,9 @@ handshake outputs of both copies itself and counts what it reached.
        refresh bits and keys per copy
    * - ``poly_miter_sva``
      - dhk_poly_miter
-     - every command after a CLEAR of each slot, every stream valid held high, own
-       canonical coefficients per copy
+     - every command after a CLEAR of each slot, commands for a busy channel (dropped) and
+       POLY_CLEAR while busy, every stream valid held high, own canonical coefficients per
+       copy
    * - ``xof_miter_sva``
      - dhk_xof_miter
      - RHO, SAMPLE (with and without a drain), DRAIN and HASH of all three ek lengths,

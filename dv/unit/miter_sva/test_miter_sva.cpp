@@ -333,6 +333,8 @@ int main(int argc, char** argv) {
               counts.mk_lanes, counts.mk_rho, counts.mk_pub);
   std::printf("decode: %ld bits, %ld messages\n", counts.decode_bits, counts.decode_msgs);
   std::printf("pams: %ld keys\n", counts.pams_keys);
+  std::printf("dropped commands: %ld cbd, %ld mkeccak, %ld decode, %ld pams\n", counts.cbd_faults,
+              counts.mk_faults, counts.decode_faults, counts.pams_faults);
 
   dut.final();
   return tb::finish("miter_sva", tb_checks);
