@@ -21,10 +21,11 @@ module tb_miter_sva
     input  logic       i_cbd_eta3,
     input  logic       i_cbd_lane_valid,
     input  logic       i_cbd_bit_valid,
+    output logic [1:0] o_cbd_fault,
     output logic [1:0] o_cbd_busy,
     output logic [1:0] o_cbd_done,
     output logic [1:0] o_cbd_coef_valid,
-    output logic [7:0] o_cbd_level,         // copy 0, for the lane pacing of the driver
+    output logic [7:0] o_cbd_level,       // copy 0, for the lane pacing of the driver
     output logic       o_cbd_phase,
 
     // DHK_MKECCAK
@@ -37,6 +38,7 @@ module tb_miter_sva
     input  logic [7:0] i_mk_nonce,
     input  logic [4:0] i_mk_lane_gap,
     input  logic       i_mk_pub_valid,
+    output logic [1:0] o_mk_fault,
     output logic [1:0] o_mk_busy,
     output logic [1:0] o_mk_done,
     output logic [1:0] o_mk_pub_req,
@@ -48,6 +50,7 @@ module tb_miter_sva
     input  logic       i_decode_cmd_valid,
     input  logic       i_decode_op,
     input  logic       i_decode_coef_valid,
+    output logic [1:0] o_decode_fault,
     output logic [1:0] o_decode_bit_valid,
     output logic [1:0] o_decode_msg_valid,
 
@@ -56,7 +59,8 @@ module tb_miter_sva
     input  logic [1:0] i_pams_op,
     input  logic [3:0] i_pams_d,
     input  logic       i_pams_coef_valid,
-    input  logic       i_pams_key_load,     // take new keys, held through a selection
+    input  logic       i_pams_key_load,    // take new keys, held through a selection
+    output logic [1:0] o_pams_fault,
     output logic [1:0] o_pams_key_valid
 );
 
@@ -120,6 +124,7 @@ module tb_miter_sva
       .i_bit       (noise.cbd_bit),
       .i_rand      (noise.cbd_rand),
       .i_res       (cbd_res),
+      .o_fault     (o_cbd_fault),
       .o_busy      (o_cbd_busy),
       .o_done      (o_cbd_done),
       .o_coef_valid(o_cbd_coef_valid)
@@ -148,6 +153,7 @@ module tb_miter_sva
       .i_seed      (noise.mk_seed),
       .i_pub_word  (noise.mk_pub_word),
       .i_rand      (noise.mk_rand),
+      .o_fault     (o_mk_fault),
       .o_busy      (o_mk_busy),
       .o_done      (o_mk_done),
       .o_pub_req   (o_mk_pub_req),
@@ -169,6 +175,7 @@ module tb_miter_sva
       .i_coef_valid(i_decode_coef_valid),
       .i_coef      (decode_coef),
       .i_rand      (noise.decode_rand),
+      .o_fault     (o_decode_fault),
       .o_bit_valid (o_decode_bit_valid),
       .o_msg_valid (o_decode_msg_valid)
   );
@@ -199,6 +206,7 @@ module tb_miter_sva
       .i_rand      (noise.pams_rand),
       .i_key_prime (key_prime_r),
       .i_key_bar   (key_bar_r),
+      .o_fault     (o_pams_fault),
       .o_key_valid (o_pams_key_valid)
   );
 
