@@ -476,7 +476,6 @@ at depth 2. The flop bits are those of both copies after the cone reduction.
      - 91
      - prove, 6 s
 
-<<<<<<< HEAD
 All four run ``smtbmc yices`` in ``prove`` mode at depth 2, with a 900 s limit in each
 ``.sby``. The times are wall clock and mostly elaboration, and the solver takes under a
 second.
@@ -487,170 +486,6 @@ the datapath and the few control registers that the named assumptions allow to d
 (the XOF accepted count, the DMA modulus flag). In dhk_poly the controller takes no data
 input at all, so only the engines carry data. In the other units the data reaches control
 only through the outcomes that the named assumptions cover.
-=======
-All four run ``smtbmc yices`` in ``prove`` mode at depth 2 under ``make formal``, with a
-900 s limit in each ``.sby``. A pass is a k-induction proof, so it holds at every depth.
-The times are wall clock on the shared machine, the longer figure under heavier load, and
-are mostly elaboration. The solver takes under a second. The flop bits are the $dff bits of
-both copies in the prepared model (``model/design.il``), after the cone reduction. The lane
-tokens and the flag tokens of dhk_pams entered the cone with o_fault, because a BEGIN is
-dropped while either holds a coefficient. The invariant registers are internal names, so a unit
-change that renames one makes its miter fail to elaborate, and the list must then be
-brought up to date.
-
-Without the invariants, ``abc pdr`` did not finish the dhk_cbd miter within 300 s. To
-check that the miters can fail, each was run on a copy of its unit with one control term
-made to depend on data. Each run ended undecided, with induction failing on the assertion
-given here, and none passed:
-
-* dhk_cbd, a message extraction that also needs ``i_bit[0]``: ``a_taken``, ``a_tokens``,
-* dhk_mkeccak, ``lane_valid_r`` set only for a nonzero lane 0 of share 0: ``a_lane_valid``,
-* dhk_decode, ``msg_valid_r`` set only with share 0 of the last bit: ``a_msg_valid``,
-* dhk_pams, ``key_valid_r`` set only while share 0 of ``match_r`` is clear: ``a_key_valid``.
-
-The same wrappers carry the equality assertions as concurrent SVA. Both forms of each
-assertion, and the reset of the first cycle under ``FORMAL``, come from the macros of
-``dv/formal/dhk_miter_rules.svh``. ``miter_sva`` drives all four from
-``dv/unit/miter_sva`` with legal commands and fresh random data in each copy every cycle,
-and checks every compared pair again from C++. Now and then it also sends a command while a
-unit is busy, which the unit drops, or the unit's clear. Its run of 400,000 cycles finishes
-291 samplings and 308 messages in dhk_cbd, 129 G, 86 J, 140 PRF and 221 CLEAR in
-dhk_mkeccak, 948 messages in dhk_decode and 978 selections in dhk_pams, and the units drop
-69, 70, 28 and 247 commands. No fault was run against the twin.
-
-The join
-~~~~~~~~
-
-dhk_top contains eleven units, the clock gates and fourteen glue modules. The glue sorts
-into four kinds.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 26 74
-
-   * - glue
-     - handshake outputs and what they depend on
-   * - dhk_top_dma_route, dhk_top_lane_feed (three), dhk_top_job_op
-     - Control only. Stream valids from the DMA destination, the dhk_dma valids, the
-       sequencer commands and ``poly_out_valid``, and the DECAPS flag from the job opcode.
-   * - dhk_top_word_split, dhk_top_keygen_words, dhk_top_ks_words, dhk_top_message_bits,
-       dhk_top_pub_feed, dhk_top_key_select
-     - Carry data, but every valid they drive is a function of commands, valids and their
-       own counters. No data bit reaches a valid.
-   * - dhk_top_key_hold, dhk_top_key_take, dhk_top_seed_mux, dhk_top_z_gather
-     - Data only. Their selects and clears come from commands and ``mk_done``, and they
-       drive no handshake.
-   * - dhk_top_hash_check
-     - ``o_valid`` is control, but ``o_equal`` compares the H(ek) words of an imported dk
-       with the hash from dhk_xof, so it depends on the key. It feeds the sequencer and
-       dhk_keyslot.
-
-The inline logic of dhk_top is of the first kind (``ks_coef_valid``,
-``ks_load_word_valid``, ``xof_word_valid``, ``decode_run``, ``pams_row``,
-``o_kb_valid``), apart from the data selects ``ks_coef``, ``ks_load_word``, ``xof_word``
-and ``pams_code``. The clock gates take their enables from the sequencer and dhk_host.
-
-The argument runs over cycles. Take two engines with the same reset and port timing and
-their own keys, ciphertexts and RAM contents, and suppose every handshake is equal in both
-up to cycle t. Then in cycle t:
-
-* the sequencer outputs, including ``o_unit_en``, are equal by ``seq_miter``, because its
-  job, control and event inputs are,
-* each unit sees the same gated clock, because its enable is equal, and while its gate is
-  shut it holds its state in both copies. The gates are open during reset, so every unit
-  sees the reset of its miter,
-* the valids into dhk_cbd, dhk_mkeccak, dhk_decode and dhk_pams come from sequencer
-  commands, ``mk_lane_valid``, ``poly_out_valid``, ``dma_mk_word_valid`` and glue of the
-  first two kinds, so they are equal, and the unit miters make the unit outputs equal,
-* the same holds for dhk_dma, dhk_keyslot, dhk_poly, dhk_xof and dhk_rng through their own
-  miters (see Unit miters). Between them they compare every output that dhk_top wires to a
-  handshake: the ``o_done``, ``o_status``, stream valids, ring handshakes and AXI valids of
-  dhk_dma, the stream valids, ``o_load_done``, ``o_key_done``, ``o_kb_valid``,
-  ``o_kb_timeout``, ``o_busy`` and slot state of dhk_keyslot, ``o_out_valid`` and
-  ``o_pub_valid`` of dhk_poly, ``o_coef_valid``, ``o_hash_valid`` and ``o_limit`` of
-  dhk_xof, and ``o_done``, ``o_es_ready``, ``o_es_failure``, ``o_rng_underflow`` and the
-  residue valids of dhk_rng,
-* dhk_host sees only port inputs, descriptors, which are software commands and equal, and
-  the outputs above, so its outputs are equal too.
-
-None of the four units here has a path from an input to a compared output inside one
-cycle, and dhk_top has no combinational loop, so the step can be taken in the order of the
-combinational paths within a cycle. By induction every handshake between units is then
-equal in every cycle, a function of the shared port inputs, the public data named below
-and the outputs that the unit miters show equal.
-
-Gaps
-~~~~
-
-* The H(ek) verdict of dhk_top_hash_check, the ek modulus verdict of dhk_dma
-  (``ST_EK_MODULUS``) and the XOF_LIMIT verdict of dhk_xof depend on key data. They enter
-  the argument as the named assumptions ``m_hash_public``, ``m_ek_modulus_public`` and
-  ``m_limit_public`` of the unit miters, and ``top_miter`` makes the first two as well.
-  Each is a verdict software is told. XOF_LIMIT is a function of the public rho and
-  happens with a chance below 2\ :sup:`-250`.
-* ``o_rng_underflow`` depends on how many chunks of the keystream fall below q, so on the
-  entropy (``m_accept_public``). With the same entropy in both engines it is equal. With
-  different entropy it can differ, with the chance below 2\ :sup:`-64` a job set by the
-  buffer sizing.
-* The dhk_dma miter holds memory to two rules (``m_read_answered``,
-  ``m_write_answered``). The engine takes them from the memory on its AXI4 port, and
-  ``top_miter`` does not hold its traffic to them.
-* dhk_host has no miter of its own. The step above relies on every register that reaches
-  its outputs being reset, as the house rules require. That is not proved, and
-  ``top_miter`` covers dhk_host for its first four cycles only.
-* The join is an argument on paper, made by reading dhk_top.sv and its glue. No proof
-  checks it, and a change to the wiring must be read again. The unit miters prove the
-  units as they are wired in the wrappers, not as instantiated in dhk_top.
-* The list of handshake outputs in the step above was checked against the compared
-  outputs of the Unit miters table at the time of writing. A unit change that adds a
-  handshake output must add it to its miter.
-
-Unit miters
------------
-
-Each of dhk_dma, dhk_keyslot, dhk_poly, dhk_xof and dhk_rng has a miter of its own in
-``dv/formal/dhk_<unit>_miter.sv``, run by ``<unit>_miter.sby``. The wrapper holds two copies
-of the whole unit. Every command, valid, ready, enable, abort and reset input is one input
-that both copies share, and so is every other control input (ring addresses, AXI responses,
-the key-bus timeout and lock, the randomness allocation, the residue underflow flag of
-dhk_keyslot), so the copies see the same port timing. The flag may be shared because the
-dhk_rng miter gives both copies the same ``o_rng_underflow``. Every data input is an input per
-copy, each RAM macro returns free read data in every cycle through its stub in
-``dv/formal/stub``, and registers and flop stores without reset start from free values of
-their own in each copy. Reset is asserted in the first cycle. From the next cycle on, the
-wrapper asserts that the copies agree on the outputs named in the table. Data outputs are
-not compared. A payload that travels with a valid (AXI address and length, WLAST, the
-key-bus tag) is compared while its valid is asserted, because the storage it comes from has
-no reset.
-
-No command is held to the unit's rules, so the proofs cover illegal command sequences as
-well. Each wrapper also asserts that the control registers of both copies are equal
-(``a_same_state``, listed register by register in the wrapper). These equalities are proved
-like the output assertions and make the property inductive, so every run is a k-induction
-proof at depth 4 and holds for every reachable state. The registers left out of
-``a_same_state`` are the datapath and the few control registers that the named assumptions
-allow to differ (the XOF accepted count, the DMA modulus flag).
-
-Where the specification lets public data decide a handshake, a named assumption makes only
-that outcome equal in both copies, and the data behind it stays free:
-
-* ``m_ek_modulus_public`` (dhk_dma): at the end of a stream, the ek modulus flag is the same
-  in both copies. EK_MODULUS is a verdict on the public ek that software is told.
-* ``m_hash_public`` (dhk_keyslot): with ``i_hash_valid``, ``i_hash_equal`` is the same in
-  both copies. HASH_MISMATCH is a verdict on the dk that software is told.
-* ``m_limit_public`` (dhk_xof): in the tail cycle of a SampleNTT, whether fewer than 256
-  values were accepted is the same in both copies. The accept pattern is decided by the
-  public rho, and XOF_LIMIT is reported to software.
-* ``m_accept_public`` (dhk_rng): the rejection pattern of the keystream chunks on both
-  residue paths is the same in both copies. The keystream is decided by entropy alone, never
-  by a key or ciphertext. The pattern sets the buffer levels and so ``o_rng_underflow``.
-
-dhk_dma also has two environment rules. Memory returns an R beat only for an issued read
-(``m_read_answered``) and a B response only for a write whose last W beat has gone
-(``m_write_answered``). Without them, a beat that finds its tracking FIFO empty takes its
-descriptor flag or record flag from FIFO storage that has no reset, and the copies part at
-step 2 of the base case.
->>>>>>> unitsb
 
 .. list-table::
    :header-rows: 1
@@ -776,7 +611,6 @@ into four kinds.
    :header-rows: 1
    :widths: 26 74
 
-<<<<<<< HEAD
    * - glue
      - handshake outputs and what they depend on
    * - dhk_top_dma_route, dhk_top_lane_feed (three), dhk_top_job_op
@@ -793,32 +627,6 @@ into four kinds.
      - ``o_valid`` is control, but ``o_equal`` compares the H(ek) words of an imported dk
        with the hash from dhk_xof, so it depends on the key. It feeds the sequencer and
        dhk_keyslot.
-=======
-   * - test
-     - wrapper
-     - stimulus
-   * - ``dma_miter_sva``
-     - dhk_dma_miter
-     - LOAD, WRITE, STORE_K, STREAM, PACK and ABORT, ring requests, one in-order memory
-       with random stalls and rare error responses, own read data, keys, coefficients and
-       words per copy. Checked streams are at least 192 fields long, so that with random
-       data both copies flag a field of q or more and ``m_ek_modulus_public`` holds.
-   * - ``keyslot_miter_sva``
-     - dhk_keyslot_miter
-     - IMPORT with full dk streams and one hash verdict shared by both copies, OPEN,
-       COMMIT, DISCARD, ZEROIZE, every read, key-bus offers, aborts, stops in mid-stream
-       with the stream running on and a DISCARD after them, own dk data, residues,
-       refresh bits and keys per copy
-   * - ``poly_miter_sva``
-     - dhk_poly_miter
-     - every command after a CLEAR of each slot, commands for a busy channel (dropped) and
-       POLY_CLEAR while busy, every stream valid held high, own canonical coefficients per
-       copy
-   * - ``xof_miter_sva``
-     - dhk_xof_miter
-     - RHO, SAMPLE (with and without a drain), DRAIN and HASH of all three ek lengths,
-       own rho and ek words per copy
->>>>>>> unitsb
 
 The inline logic of dhk_top is of the first kind (``ks_coef_valid``,
 ``ks_load_word_valid``, ``xof_word_valid``, ``decode_run``, ``pams_row``,
@@ -915,10 +723,11 @@ share.
      - random levels and RAM traffic, checked against a C++ memory
    * - ``miter_sva``
      - the dhk_cbd, dhk_mkeccak, dhk_decode and dhk_pams miters
-     - legal commands and fresh random data in each copy every cycle. A run of 400,000
-       cycles finishes 313 samplings and 323 messages in dhk_cbd, 102 G, 115 J, 128 PRF
-       and 126 CLEAR in dhk_mkeccak, 1,008 messages in dhk_decode and 1,071 selections in
-       dhk_pams.
+     - legal commands and fresh random data in each copy every cycle, now and then a
+       command for a busy unit (dropped) or the unit's clear. A run of 400,000 cycles
+       finishes 291 samplings and 308 messages in dhk_cbd, 129 G, 86 J, 140 PRF and 221
+       CLEAR in dhk_mkeccak, 948 messages in dhk_decode and 978 selections in dhk_pams, and
+       the four units drop 69, 70, 28 and 247 commands.
    * - ``dma_miter_sva``
      - dhk_dma_miter
      - LOAD, WRITE, STORE_K, STREAM, PACK and ABORT, ring requests, one in-order memory
@@ -933,8 +742,9 @@ share.
        refresh bits and keys per copy
    * - ``poly_miter_sva``
      - dhk_poly_miter
-     - every command after a CLEAR of each slot, every stream valid held high, own
-       canonical coefficients per copy
+     - every command after a CLEAR of each slot, commands for a busy channel (dropped)
+       and POLY_CLEAR while busy, every stream valid held high, own canonical
+       coefficients per copy
    * - ``xof_miter_sva``
      - dhk_xof_miter
      - RHO, SAMPLE (with and without a drain), DRAIN and HASH of all three ek lengths,
