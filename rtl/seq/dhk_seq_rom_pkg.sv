@@ -80,7 +80,7 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b011111110;
-        step_at.enable = {13'd0, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd66, 13'd0};
+        step_at.enable = {13'd0, 13'd22, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd66, 13'd0};
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -133,7 +133,7 @@ package dhk_seq_rom_pkg;
         step_at.delay = 13'd1;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b011111110;
-        step_at.enable = {13'd0, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd66, 13'd0};
+        step_at.enable = {13'd0, 13'd22, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd66, 13'd0};
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,

@@ -134,6 +134,20 @@ module dhk_top
   logic [31:0] keybus_timeout;
   logic ring_hold;
   logic job_decaps;
+  logic dma_stop;
+  logic seq_fault;
+
+  // UNIT FAULTS
+  logic dma_fault;
+  logic poly_fault;
+  logic pams_fault;
+  logic decode_fault;
+  logic mk_fault;
+  logic xof_fault;
+  logic rng_fault;
+  logic cbd_fault;
+  logic ks_fault;
+  logic unit_fault;
 
   // UNIT COMMANDS
   logic dma_cmd_valid;
@@ -417,9 +431,11 @@ module dhk_top
       .o_ctrl_zeroize   (ctrl_zeroize),
       .i_ctrl_done      (ctrl_done),
       .i_sweep_done     (sweep_done),
+      .i_seq_fault      (seq_fault),
       .i_seq_dma_en     (unit_en[UNIT_DMA]),
       .o_seq_clk_en     (seq_clk_en),
       .o_dma_clk_en     (dma_clk_en),
+      .o_dma_stop       (dma_stop),
       .i_slot_info      (slot_info),
       .o_keybus_timeout (keybus_timeout)
   );
@@ -438,6 +454,7 @@ module dhk_top
       .o_ctrl_done       (ctrl_done),
       .o_sweep_busy      (sweep_busy),
       .o_sweep_done      (sweep_done),
+      .o_fault           (seq_fault),
       .o_unit_en         (unit_en),
       .o_ring_hold       (ring_hold),
       .o_dma_cmd_valid   (dma_cmd_valid),
@@ -475,6 +492,8 @@ module dhk_top
       .i_hash_valid      (hash_check_valid),
       .i_hash_equal      (hash_check_equal),
       .i_ks_busy         (ks_busy),
+      .i_dma_busy        (dma_busy),
+      .i_unit_fault      (unit_fault),
       .i_mk_rand_req     (mk_rand_req),
       .o_rand_alloc      (rand_alloc)
   );
@@ -491,6 +510,8 @@ module dhk_top
   dhk_dma u_dma (
       .i_clk           (clk_dma),
       .i_rst_n         (i_rst_n),
+      .o_fault         (dma_fault),
+      .i_stop          (dma_stop),
       .i_cmd_valid     (dma_cmd_valid),
       .i_cmd           (dma_cmd),
       .o_done          (dma_done),
@@ -604,6 +625,7 @@ module dhk_top
   dhk_poly u_poly (
       .i_clk              (clk_poly),
       .i_rst_n            (i_rst_n),
+      .o_fault            (poly_fault),
       .i_cmd_valid        (poly_cmd_valid),
       .i_cmd              (poly_cmd),
       .o_busy             (poly_busy),
@@ -627,6 +649,7 @@ module dhk_top
   dhk_keyslot u_keyslot (
       .i_clk          (clk_keyslot),
       .i_rst_n        (i_rst_n),
+      .o_fault        (ks_fault),
       .i_cmd_valid    (ks_cmd_valid),
       .i_cmd          (ks_cmd),
       .i_abort_zeroize(ks_abort_zeroize),
@@ -791,6 +814,7 @@ module dhk_top
   dhk_mkeccak u_mkeccak (
       .i_clk       (clk_mkeccak),
       .i_rst_n     (i_rst_n),
+      .o_fault     (mk_fault),
       .i_cmd_valid (mk_cmd_valid),
       .i_cmd       (mk_cmd),
       .o_busy      (mk_busy),
@@ -816,6 +840,7 @@ module dhk_top
   dhk_xof u_xof (
       .i_clk       (clk_xof),
       .i_rst_n     (i_rst_n),
+      .o_fault     (xof_fault),
       .i_cmd_valid (xof_cmd_valid),
       .i_cmd       (xof_cmd),
       .o_busy      (xof_busy),
@@ -833,6 +858,7 @@ module dhk_top
   dhk_rng u_rng (
       .i_clk          (clk_rng),
       .i_rst_n        (i_rst_n),
+      .o_fault        (rng_fault),
       .i_cmd_valid    (rng_cmd_valid),
       .i_cmd          (rng_cmd),
       .o_busy         (rng_busy),
@@ -874,6 +900,7 @@ module dhk_top
   dhk_cbd u_cbd (
       .i_clk          (clk_cbd),
       .i_rst_n        (i_rst_n),
+      .o_fault        (cbd_fault),
       .i_cmd_valid    (cbd_cmd_valid),
       .i_cmd          (cbd_cmd),
       .o_busy         (cbd_busy),
@@ -903,6 +930,7 @@ module dhk_top
   dhk_decode u_decode (
       .i_clk       (clk_decode),
       .i_rst_n     (i_rst_n),
+      .o_fault     (decode_fault),
       .i_cmd_valid (decode_cmd_valid),
       .i_cmd       (decode_cmd),
       .i_coef_valid(decode_coef_valid),
@@ -944,6 +972,7 @@ module dhk_top
   dhk_pams u_pams (
       .i_clk       (clk_pams),
       .i_rst_n     (i_rst_n),
+      .o_fault     (pams_fault),
       .i_cmd_valid (pams_cmd_valid),
       .i_cmd       (pams_cmd),
       .i_coef_valid(pams_coef_valid),
@@ -956,12 +985,16 @@ module dhk_top
       .o_key       (pams_key)
   );
 
+  // Every unit drops a command it cannot take and reports it
+  assign unit_fault = dma_fault || poly_fault || pams_fault || decode_fault || mk_fault || xof_fault
+      || rng_fault || cbd_fault || ks_fault;
+
   // Outputs that no unit or port takes
   // Shared outputs are folded share by share, so no wire here holds two domains.
   logic unused_outputs;
   logic [SHARES-1:0] unused_shares;
 
-  assign unused_outputs = ^{ctrl_soft_reset, sweep_busy, dma_busy, poly_busy, mk_busy, xof_busy,
+  assign unused_outputs = ^{ctrl_soft_reset, sweep_busy, poly_busy, mk_busy, xof_busy,
                             xof_done, rng_busy, cbd_busy, cbd_done,
                             ks_zeroize_busy, ks_sweep_done,
                             rng_seed_valid, message_valid, decode_bit_valid,
