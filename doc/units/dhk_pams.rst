@@ -134,6 +134,13 @@ gadgets of bit k. Step k holds a coefficient LANE_DRAW_FIRST + 2k cycles after i
 (i_ext_en), the ext operands and the fresh bits pass. The flag gadget is gated in the same
 way by its own run cycles (a lane result or the fold).
 
+The valid pipeline of the lane core has two control ports for its owner. i_clear empties
+it, the coefficient of the clear cycle included, so every step closes at once with its
+operands and fresh bits zero together. o_busy is high while it holds a coefficient.
+dhk_pams and dhk_decode drive i_clear with their clear command and read o_busy to refuse
+BEGIN and START while the lane is not empty. a_clear_empties checks the first, and the lane
+latency assertion is cut off by a clear.
+
 The fresh bits must then be drawn in every cycle in which a gated gadget runs, and the
 microcode does so:
 
