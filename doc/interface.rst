@@ -973,8 +973,11 @@ every descriptor taken by then. Descriptors taken afterwards run normally.
   commit`_, so K is either fully written or not written at all. A key-bus
   offer is withdrawn.
 * The running job and every queued job then complete in ring order as
-  ABORTED. A job whose record burst has already been issued is not covered,
-  and its record keeps its status, OK included.
+  ABORTED. A job whose record has been taken for writing by the cycle of the
+  CTRL write is not covered, and its record keeps its status, OK included.
+  The engine takes a record one cycle before it asserts ``o_axi_awvalid`` for
+  it, so a record whose ``o_axi_awvalid`` is first asserted no later than the
+  cycle after the CTRL write keeps its status.
 * The slots named in the zeroize mask are zeroized and made empty after the
   running job has stopped. The target of an IMPORT, KEYGEN or ZEROIZE that
   had passed its descriptor checks and is not yet committed is zeroized as
@@ -1035,7 +1038,9 @@ Keyslots are kept except as listed for abort. The first register access and
 doorbell after STATUS.BUSY falls are handled normally. STATUS.FAULT falls
 with FATAL.
 
-A record burst issued before the soft reset still completes. It sets
+A record taken for writing by the cycle of the CTRL write (its
+``o_axi_awvalid`` first asserted no later than the cycle after) still
+completes. It sets
 IRQ_STATUS.DONE (and ERROR if its status is not OK), and COMP_COUNT then
 returns to zero with the other counts.
 

@@ -319,7 +319,7 @@ class KstopTest {
                  burst.addr, long(burst.valid_cycle) - long(stop));
       }
       if (stop && ring && sweep.stop == Stop::SOFT_RESET) {
-        TB_CHECK(burst.valid_cycle <= stop, "%s: record burst at 0x%08x issued %lu cycles after the soft reset", what,
+        TB_CHECK(burst.valid_cycle <= stop + 1, "%s: record burst at 0x%08x issued %lu cycles after the soft reset", what,
                  burst.addr, (unsigned long)(burst.valid_cycle - stop));
       }
     }
@@ -446,9 +446,9 @@ class KstopTest {
              "%s: CTRL write handshakes AW in cycle %lu and W in cycle %lu, aimed at %lu", what,
              (unsigned long)watch.lite_aw_cycle, (unsigned long)watch.lite_w_cycle, (unsigned long)stop);
 
-    // A record burst counts as issued once its AWVALID has been asserted, as the K burst does
+    // A record taken by the cycle of the stop keeps its status, and its AWVALID follows one cycle later
     const Burst* record = watch.first_at(at.bursts, sw.comp_entry(pair[0].number));
-    bool record_issued = record && record->valid_cycle <= stop;
+    bool record_issued = record && record->valid_cycle <= stop + 1;
     uint32_t first_status = record_issued ? DHK_ST_OK : DHK_ST_ABORTED;
     const char* outcome = "";
     if (sweep.stop == Stop::ABORT) {
