@@ -92,6 +92,20 @@ inline void write_coverage() {
 
 inline long assertion_errors() { return cases().assertion_errors ? cases().assertion_errors() : 0; }
 
+// FORCED FAULTS
+// A case that forces a fault into the engine can make the assertions that watch the disturbed
+// schedule fire until the engine has stopped the job. The case marks the start of that window
+// and closes it here. The failures inside it are printed and counted apart, and every
+// assertion after it fails the case as usual.
+inline long excuse_assertions_since(long mark, const char* what) {
+  long excused = assertion_errors() - mark;
+  CaseBook& book = cases();
+  if (book.open) book.errors_at_open += excused;
+  book.case_errors += excused;
+  std::printf("%s: %ld RTL assertion failures between the forced fault and the stop, excused\n", what, excused);
+  return excused;
+}
+
 // Names the cases that must report, so a run that stops early fails the ones it never reached.
 inline void plan_cases(const std::string& test, const std::vector<std::string>& names) {
   cases().test = test;

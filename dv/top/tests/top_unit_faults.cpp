@@ -6,6 +6,7 @@
 #include <vector>
 
 #include "../top_bench.h"
+#include "../top_enables.h"
 #include "../top_entropy.h"
 #include "../top_forcing.h"
 #include "../top_jobs.h"
@@ -157,6 +158,7 @@ class UnitFaultTest {
     lane_valid = signals.find(forcing.cbd_scope, "i_lane_valid");
     lane_valid_read = signals.forced_read(forcing.cbd_scope, "i_lane_valid");
     alloc_read = signals.forced_read(forcing.rng_scope, "i_alloc");
+    unit_en = signals.find(signals.outermost_scope({"o_unit_en", "o_ring_hold", "o_rand_alloc"}), "o_unit_en");
     home = model_key(DHK_PSET_768, 0xF417);
     peer = model_key(DHK_PSET_1024, 0xF418);
     bench.monitors.push_back([this] { slip(); });
@@ -171,6 +173,7 @@ class UnitFaultTest {
   RandRegisters rand_registers;
   WriteRate rate;
   SignalRef lane_valid, lane_valid_read, alloc_read;  // driven value, and the value dhk_cbd or dhk_rng reads
+  SignalRef unit_en;                                  // o_unit_en of dhk_seq
   ModelKey home, peer;
 
   // LANE SLIP
@@ -335,6 +338,7 @@ class UnitFaultTest {
     lane_beats = 0;
     slip_cycle = 0;
     slip_state = Slip::ARMED;
+    long assertion_mark = tb::assertion_errors();
     uint64_t doorbell = sw.doorbell();
     bench.wait_for([&] { return slip_state == Slip::DONE; }, JOB_LIMIT, "lane beat of the slip");
     TB_CHECK(slip_cycle != 0, "the DECAPS made %ld lane beats, the slip needs %ld", lane_beats, SLIP_BEAT);
@@ -343,8 +347,11 @@ class UnitFaultTest {
                   (unsigned long)(slip_cycle - doorbell), (unsigned long)slip_cycle);
     }
 
+    // The lost beat puts dhk_cbd behind the schedule, so the stream and fresh-draw assertions
+    // of dhk_poly and dhk_cbd fire until the job stops
     expect_fatal("cbd_slip");
     bench.ticks(QUIET_CYCLES);
+    tb::excuse_assertions_since(assertion_mark, "cbd_slip");
     slip_state = Slip::OFF;
     std::printf("cbd_slip: %ld lane beats in all\n", lane_beats);
 
@@ -385,19 +392,38 @@ class UnitFaultTest {
   }
 
   // DRAW WHILE UNSEEDED
-  // One cycle of a forced mkeccak draw with the engine idle. No consumer register may load,
-  // neither in the cycle after the allocation edge nor later, apart from a clear to zero.
+  // dhk_rng is clocked only while the sequencer enables it, so a draw forced while the engine
+  // is idle never reaches it. The draw is forced instead in the first cycle of a KEYGEN in which
+  // dhk_rng is enabled, the start of its reseed, when no completed reseed has yet seeded it.
+  // No consumer register may load, neither at that edge nor later apart from a clear to zero,
+  // and the KEYGEN must stop in FATAL without a record or an ek.
   void unseeded_draw(const std::string& what) {
     TB_CHECK((sw.status() & (DHK_STATUS_BUSY_MASK | DHK_STATUS_FATAL_MASK)) == 0,
-             "%s: STATUS 0x%04x before the draw, expected idle", what.c_str(), sw.status());
+             "%s: STATUS 0x%04x before the KEYGEN, expected idle", what.c_str(), sw.status());
     sw.clear_irq();
-    bench.ticks(8);
+    dhk::Params p = dhk::params(DHK_PSET_768);
+    Descriptor d;
+    d.opcode = DHK_OP_KEYGEN;
+    d.pset = DHK_PSET_768;
+    d.slot = KEYGEN_SLOT;
+    d.tag = jobs.next_tag();
+    d.out_addr = OUT_AREA;
+    Bytes poison(p.ek_bytes, 0xA5);
+    bench.mem->write_bytes(d.out_addr, poison);
+    uint16_t number = sw.post(d);
+    sw.doorbell();
+    bool enabled = bench.wait_for([&] { return (rng_enable() & 1u) != 0; }, JOB_LIMIT,
+                                  (what + ": dhk_rng enabled in the KEYGEN").c_str());
     RandRegisters::Snapshot before = rand_registers.take();
     forcing.force_alloc(true, ALLOC_MKECCAK);
     bench.top->eval();
     uint64_t forced = alloc_read.value();
+    bool clocked = (rng_enable() & 1u) != 0;
     bench.tick();
     forcing.force_alloc(false, 0);
+    std::printf("%s: draw forced in cycle %lu, the first cycle of the KEYGEN with dhk_rng enabled\n",
+                what.c_str(), (unsigned long)bench.cycle);
+    TB_CHECK(enabled && clocked, "%s: dhk_rng not enabled in the cycle of the forced draw", what.c_str());
     TB_CHECK(forced == ALLOC_MKECCAK, "%s: i_alloc of dhk_rng read 0x%02lx under the force", what.c_str(),
              (unsigned long)forced);
     std::string loaded = rand_registers.changed(before, false);
@@ -409,12 +435,20 @@ class UnitFaultTest {
     }
     TB_CHECK(later.empty(), "%s: loaded after the allocation edge:%s", what.c_str(), later.c_str());
     expect_fatal(what);
+    bench.ticks(QUIET_CYCLES);
+    TB_CHECK(sw.comp_count() == 0 || sw.record_at(number).status != DHK_ST_OK,
+             "%s: the KEYGEN wrote an OK record", what.c_str());
+    TB_CHECK(bench.mem->read_bytes(d.out_addr, p.ek_bytes) == poison, "%s: the KEYGEN wrote ek", what.c_str());
+    TB_CHECK((sw.slot_valid() >> KEYGEN_SLOT & 1u) == 0, "%s: slot %d valid after the stopped KEYGEN", what.c_str(),
+             KEYGEN_SLOT);
     soft_reset(what);
   }
 
+  uint64_t rng_enable() const { return unit_en.found() ? unit_en.value() >> UNIT_RNG : 0; }
+
   bool draw_signals_found() {
-    bool found = forcing.inputs_found() && alloc_read.found() && rand_registers.found();
-    TB_CHECK(found, "i_alloc of dhk_rng, its force signals or an o_rand output not found (dhk_rng '%s')",
+    bool found = forcing.inputs_found() && alloc_read.found() && rand_registers.found() && unit_en.found();
+    TB_CHECK(found, "i_alloc of dhk_rng, its force signals, o_unit_en or an o_rand output not found (dhk_rng '%s')",
              forcing.rng_scope.c_str());
     return found;
   }
