@@ -1150,9 +1150,10 @@ well.
    * - ``dhk_cover_dma``
      - ``dhk_dma``
      - Eight reads in flight, a read and a write burst that ends a transfer
-       exactly at a 4 KB boundary, a read and a write split at one, and an
+       exactly at a 4 KB boundary, a read and a write split at one, an
        error response on the first, a middle and the last burst of a
-       transfer, for reads and for writes.
+       transfer, for reads and for writes, a dropped command, and a K address
+       withdrawn by a stop in its first cycle.
    * - ``dhk_cover_keybus``
      - ``dhk_keyslot``
      - K taken in the first cycle of the offer, in the last cycle before
@@ -1160,8 +1161,15 @@ well.
    * - ``dhk_cover_rng``
      - ``dhk_rng``
      - The entropy port stalled and in error during the reseed words and
-       during each of the three share groups, and each residue buffer below
-       a quarter full while residues are drawn.
+       during each of the three share groups, each residue buffer below
+       a quarter full while residues are drawn, and a draw and a command
+       refused while busy.
+   * - ``dhk_cover_keyslot``
+     - ``dhk_keyslot``
+     - A command dropped because its store is busy.
+   * - ``dhk_cover_xof``
+     - ``dhk_xof``
+     - A command dropped while busy, and XOF_CLEAR while a command runs.
    * - ``dhk_cover_lane``
      - ``dhk_lane_core``
      - x recombined at lo - 1, lo, hi and hi + 1 of the interval of every

@@ -694,8 +694,6 @@ module dhk_keyslot
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> sweep_done_r);
 
   // A dropped command is reported in the next cycle and starts nothing
-  c_command_slip :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip);
   a_fault_on_slip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip |=> o_fault);
   a_fault_only_after_slip :

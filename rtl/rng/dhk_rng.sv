@@ -588,10 +588,6 @@ module dhk_rng
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != ST_WARMUP |-> {blocks_b, blocks_a} == {blocks_b_sum, blocks_a_sum});
   // A command or a draw that the unit cannot take is reported on o_fault
-  c_draw_while_busy :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) !idle && draw_request);
-  c_command_while_busy :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip);
   a_fault_on_drop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip || draw_refused |=> o_fault);
   a_fault_only_after_drop :

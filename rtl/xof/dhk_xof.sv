@@ -475,10 +475,6 @@ module dhk_xof
   // ASSERTIONS
 `ifndef SYNTHESIS
   // A command that meets a busy unit is reported on o_fault
-  c_command_while_busy :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip);
-  c_clear_while_busy :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) clear && o_busy);
   a_fault_on_slip :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_slip |=> o_fault);
   a_fault_only_after_slip :
