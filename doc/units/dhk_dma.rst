@@ -166,14 +166,20 @@ buffer from word 0, so a range of words is enough to track them:
 * ABORT zeroes the words of the range at one word a cycle once every job burst has
   drained, empties the range and then reports done.
 
+The RAM wrapper holds its last read word at its output, and a stream cut by i_rst_n
+leaves an s-hat word there. Every wipe therefore ends with a read of its last zeroed
+word, in the done cycle of ABORT, and o_busy stays high for one more cycle so that the
+clock of the unit runs while the wrapper takes the zero word.
+
 The clear program of dhk_seq issues ABORT on every stop, so no s-hat or z survives a
 stopped job. The wipe runs only inside ABORT, and LOAD, STREAM and WRITE keep their
 timing. The longest wipe is DMA_WIPE_CYCLES of dhk_dma_pkg (96 words, s-hat at k = 4).
 
 After i_rst_n the unit zeroes the whole buffer (98 words) by itself. o_busy stays high
-for the 98 cycles after i_rst_n rises, well inside the reset sweep of dhk_seq, which
-waits for every unit to be idle. A command other than ABORT in these cycles is dropped
-with o_fault. An ABORT there is taken and ends after the wipe.
+for the 100 cycles after i_rst_n rises (the wipe, the read of a zeroed word and its
+capture), well inside the reset sweep of dhk_seq, which waits for every unit to be idle
+and keeps the clock of the unit enabled. A command other than ABORT in the first 99 of
+these cycles is dropped with o_fault. An ABORT there is taken and ends after the wipe.
 
 Stop of the K burst
 -------------------
@@ -280,8 +286,9 @@ the memory contents. The test checks:
   itself, and during their STREAM. The buffer contents, read from the RAM model, must
   hold zero in every word of the part and no word of s-hat or z anywhere. The test also
   checks the ABORT length (2 cycles without secret words, 2 + 24 (k - j) after j of the
-  k streams of s-hat, 98 after s-hat alone at k = 4) and a zero buffer once o_busy falls
-  98 cycles after reset,
+  k streams of s-hat, 98 after s-hat alone at k = 4) and a zero buffer, with no s-hat
+  word at the RAM output, once o_busy falls 100 cycles after reset, also for a reset in
+  the middle of a stream of s-hat,
 * dropped commands during a LOAD, during the wipe of an ABORT and during the reset wipe,
   each with one o_fault pulse, no effect, and a normal command after the ABORT,
 * STREAM and PACK timing, and the AXI rules (valid held, payload stable, wlast, no

@@ -577,7 +577,7 @@ module dhk_dma_check
       && (i_cmd.op != DMA_STORE_K || i_cmd.addr[4] == 1'b0)));
   m_cmd_one :
   assume property (@(posedge i_clk) !i_rst_n || !i_cmd_valid || i_cmd.op == DMA_ABORT
-      || (!cmd_open_r && !u_dut.wipe_active_r));
+      || (!cmd_open_r && !u_dut.wipe_active_r && !u_dut.wipe_flush_r));
 
   // The proof script cuts the wipe state free, because the reset wipe alone outlasts the
   // depth of the proof. A wipe then runs only inside an ABORT and may end at any time.
@@ -658,7 +658,7 @@ module dhk_dma_check
   assume property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_bvalid |-> writes_ready_r != 0);
   m_cmd_one :
   assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_cmd_valid && i_cmd.op != DMA_ABORT |-> !cmd_open_r && !u_dut.wipe_active_r);
+      i_cmd_valid && i_cmd.op != DMA_ABORT |-> !cmd_open_r && !u_dut.wipe_active_r && !u_dut.wipe_flush_r);
   m_key_steady :
   assume property (@(posedge i_clk) disable iff (!i_rst_n) store_open_r |-> i_key == key_r);
 

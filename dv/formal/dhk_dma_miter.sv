@@ -253,6 +253,8 @@ module dhk_dma_miter
       && g_copy[0].u_dma.job_stopped_r == g_copy[1].u_dma.job_stopped_r
       && g_copy[0].u_dma.fault_r == g_copy[1].u_dma.fault_r
       && g_copy[0].u_dma.wipe_active_r == g_copy[1].u_dma.wipe_active_r
+      && g_copy[0].u_dma.wipe_flush_r == g_copy[1].u_dma.wipe_flush_r
+      && g_copy[0].u_dma.wipe_settle_r == g_copy[1].u_dma.wipe_settle_r
       && g_copy[0].u_dma.wipe_pending_r == g_copy[1].u_dma.wipe_pending_r
       && g_copy[0].u_dma.wipe_addr_r == g_copy[1].u_dma.wipe_addr_r
       && g_copy[0].u_dma.secret_low_r == g_copy[1].u_dma.secret_low_r

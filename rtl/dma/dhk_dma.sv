@@ -567,6 +567,8 @@ module dhk_dma
   // the streams. ABORT zeroes the rest once its bursts have drained, and reset zeroes the
   // whole buffer. The range is empty when secret_high_r is zero.
   logic wipe_active_r;
+  logic wipe_flush_r;  // read back the last zeroed word
+  logic wipe_settle_r;  // the RAM output register takes it
   logic wipe_pending_r;  // ABORT still owes its wipe
   logic [BUFFER_ADDR_W-1:0] wipe_addr_r;
   logic [BUFFER_ADDR_W-1:0] secret_low_r;
@@ -587,11 +589,15 @@ module dhk_dma
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wipe_active_r <= 1'b1;
+      wipe_flush_r <= 1'b0;
+      wipe_settle_r <= 1'b0;
       wipe_pending_r <= 1'b0;
       wipe_addr_r <= '0;
       secret_low_r <= '0;
       secret_high_r <= BUFFER_ADDR_W'(BUFFER_WORDS);
     end else begin
+      wipe_flush_r  <= wipe_end;
+      wipe_settle_r <= wipe_flush_r;
       if (cmd_abort) begin
         wipe_pending_r <= 1'b1;
       end else if (wipe_due) begin
@@ -622,9 +628,12 @@ module dhk_dma
   end
 
   // Commands run one at a time and a wipe only runs alone, so at most one of these claims
-  // the port in a cycle
+  // the port in a cycle. The RAM output keeps its last read word, which may be s-hat from a
+  // stream cut by reset, so a wipe ends with a read of a zeroed word. The unit stays busy
+  // for one more cycle, so that its clock runs while the wrapper takes the zero word.
   always_comb begin
-    ram_en = load_beat || feed_read || unpack_ram_en || pack_ram_en || wipe_active_r;
+    ram_en = load_beat || feed_read || unpack_ram_en || pack_ram_en || wipe_active_r
+        || wipe_flush_r;
     ram_we = load_beat || pack_ram_en || unpack_ram_we || wipe_active_r;
     ram_addr = '0;
     ram_wr_data = i_axi_rdata;
@@ -638,7 +647,7 @@ module dhk_dma
     end else if (pack_ram_en) begin
       ram_addr = pack_ram_addr;
       ram_wr_data = pack_ram_data;
-    end else if (wipe_active_r) begin
+    end else if (wipe_active_r || wipe_flush_r) begin
       ram_addr = wipe_addr_r;
       ram_wr_data = '0;
     end
@@ -820,9 +829,9 @@ module dhk_dma
   assign o_status = stream_finish ? (unpack_check_failed ? ST_EK_MODULUS : ST_OK)
       : pack_finish ? ST_OK : status_r;
   assign o_busy = job_active_r || ar_valid_r || aw_valid_r || !read_empty || job_writes_r != 0
-      || comp_busy_r || unpack_busy || pack_busy || wipe_active_r;
+      || comp_busy_r || unpack_busy || pack_busy || wipe_active_r || wipe_flush_r || wipe_settle_r;
   assign o_fault = fault_r;
-  assign cmd_blocked = job_active_r || wipe_active_r;
+  assign cmd_blocked = job_active_r || wipe_active_r || wipe_flush_r;
 
   // IDs are constant and responses come back in order
   logic unused_ids;
@@ -922,8 +931,10 @@ module dhk_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       w_stalled |=> o_axi_wvalid && w_payload == w_payload_r);
 
-  logic [4:0] ram_users;
-  assign ram_users = {load_beat, feed_read, unpack_ram_en, pack_ram_en, wipe_active_r};
+  logic [5:0] ram_users;
+  assign ram_users = {
+    load_beat, feed_read, unpack_ram_en, pack_ram_en, wipe_active_r, wipe_flush_r
+  };
 
   a_ram_single_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ram_users));

@@ -38,6 +38,7 @@ constexpr int STREAM_LATENCY = 4;
 constexpr int PACK_DONE_LATENCY = 3;
 constexpr int BUFFER_WORDS = 98;
 constexpr int ST_ABORTED = 1;
+constexpr int RESET_BUSY = BUFFER_WORDS + 2;  // the wipe, a read of a zeroed word and its capture
 
 struct Cmd {
   int op = 0;
@@ -261,6 +262,15 @@ class Bench {
   std::vector<uint8_t> ram_word(int index) {
     const auto& mem_words = top->rootp->dhk_dma__DOT__u_buffer__DOT__g_macro__DOT__g_256x128__DOT__u_macro__DOT__mem;
     return tb::wide_bytes(mem_words[index]);
+  }
+  // The macro output and the word the wrapper holds after a read
+  std::vector<uint8_t> ram_output() {
+    auto* root = top->rootp;
+    const auto& macro_out = root->dhk_dma__DOT__u_buffer__DOT__g_macro__DOT__g_256x128__DOT__u_macro__DOT__rd_out;
+    std::vector<uint8_t> out = tb::wide_bytes(macro_out);
+    std::vector<uint8_t> held = tb::wide_bytes(root->dhk_dma__DOT__u_buffer__DOT__g_macro__DOT__held_r);
+    out.insert(out.end(), held.begin(), held.end());
+    return out;
   }
   std::vector<uint8_t> ram_bytes() {
     std::vector<uint8_t> out;
@@ -787,7 +797,7 @@ void test_reset(Bench& b) {
     std::vector<uint8_t> data = b.random_bytes(p.ct_bytes);
     b.mem.write_bytes(addr, data);
     int wiped = b.settle();
-    TB_CHECK(wiped == BUFFER_WORDS, "busy for %d cycles after reset, expected %d", wiped, BUFFER_WORDS);
+    TB_CHECK(wiped == RESET_BUSY, "busy for %d cycles after reset, expected %d", wiped, RESET_BUSY);
     std::vector<uint8_t> ram = b.ram_bytes();
     TB_CHECK(std::all_of(ram.begin(), ram.end(), [](uint8_t x) { return x == 0; }), "buffer not zero after reset");
     TB_CHECK(b.run(b.load(PART_C, pset, addr)) == ST_OK, "load in the first cycle after the reset wipe");
@@ -1015,6 +1025,33 @@ void test_wipe(Bench& b) {
              "ABORT after the stream of H(ek) and z took %lu cycles", (unsigned long)(b.dones.back().cycle - issued));
   }
 
+  // Reset in the middle of a stream of s: the wipe also leaves no s-hat at the RAM output
+  for (int round = 0; round < 6; ++round) {
+    int pset = round % 3;
+    dhk::Params p = dhk::params(pset);
+    dk = b.random_bytes(p.dk_bytes);
+    b.mem.write_bytes(addr, dk);
+    TB_CHECK(b.run(b.load(PART_DK_S, pset, addr)) == ST_OK, "LOAD of s ahead of a reset");
+    int poly = b.rand(0, p.k - 1);
+    b.issue(b.stream(FMT_DECODE_REDUCE, 12, 24 * poly, 256));
+    for (int i = 0; i < b.rand(3, 250); ++i) b.tick();
+    b.reset(b.rand(1, 3));
+    int wiped = b.settle();
+    TB_CHECK(wiped == RESET_BUSY, "busy for %d cycles after a reset in a stream", wiped);
+    std::vector<uint8_t> ram = b.ram_bytes();
+    std::vector<uint8_t> out = b.ram_output();
+    TB_CHECK(std::all_of(ram.begin(), ram.end(), [](uint8_t x) { return x == 0; }) &&
+                 std::all_of(out.begin(), out.end(), [](uint8_t x) { return x == 0 || x == 0xFF; }),
+             "round %d: reset in a stream of s left words in the buffer or at its output", round);
+    int found = 0;
+    for (int w = 0; w < 2; ++w) {
+      for (int v = 0; v < 24 * p.k; ++v) {
+        found += std::equal(dk.begin() + 16 * v, dk.begin() + 16 * (v + 1), out.begin() + 16 * w);
+      }
+    }
+    TB_CHECK(found == 0, "round %d: a word of s at the RAM output after reset", round);
+  }
+
   // Reset zeroes the whole buffer while busy is high
   std::vector<uint8_t> data = b.random_bytes(BUFFER_WORDS * 16);
   b.mem.write_bytes(addr, data);
@@ -1023,7 +1060,7 @@ void test_wipe(Bench& b) {
   TB_CHECK(b.ram_bytes() == data, "buffer contents ahead of reset");
   b.reset(b.rand(1, 4));
   int wiped = b.settle();
-  TB_CHECK(wiped == BUFFER_WORDS, "busy for %d cycles after reset", wiped);
+  TB_CHECK(wiped == RESET_BUSY, "busy for %d cycles after reset", wiped);
   std::vector<uint8_t> ram = b.ram_bytes();
   TB_CHECK(std::all_of(ram.begin(), ram.end(), [](uint8_t x) { return x == 0; }), "buffer not zero after reset");
 }
