@@ -10,18 +10,20 @@ module dhk_cover_dma #(
     input logic [1:0] i_r_resp,
     input logic       i_b_done,
     input logic [1:0] i_b_resp,
-    input logic       i_ring_read,         // descriptor fetch taken into the AR stage
+    input logic       i_ring_read,        // descriptor fetch taken into the AR stage
     input logic       i_read_start,
     input logic       i_read_accept,
     input logic [8:0] i_read_beats,
     input logic [7:0] i_read_left,
     input logic [8:0] i_read_page_left,
-    input logic       i_ring_write,        // record taken into the AW stage
+    input logic       i_ring_write,       // record taken into the AW stage
     input logic       i_write_start,
     input logic       i_write_accept,
     input logic [8:0] i_write_beats,
     input logic [7:0] i_write_left,
-    input logic [8:0] i_write_page_left
+    input logic [8:0] i_write_page_left,
+    input logic       i_drop,             // command dropped while busy
+    input logic       i_key_drop          // K address withdrawn by a stop
 );
 
   // Place of a burst in its transfer, kept until its response
@@ -55,12 +57,12 @@ module dhk_cover_dma #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_fresh <= 1'b0;
+      read_fresh  <= 1'b0;
       write_fresh <= 1'b0;
       read_order.delete();
       write_order.delete();
       read_error <= 1'b0;
-      reads_out <= 0;
+      reads_out  <= 0;
     end else begin
       if (i_read_start) read_fresh <= 1'b1;
       else if (i_read_accept) read_fresh <= 1'b0;
@@ -81,8 +83,8 @@ module dhk_cover_dma #(
   end
 
   // RESPONSES BY PLACE
-  logic read_failed;
-  logic write_failed;
+  logic   read_failed;
+  logic   write_failed;
   place_e read_head;
   place_e write_head;
 
@@ -92,7 +94,8 @@ module dhk_cover_dma #(
   assign write_head = write_order.size() != 0 ? write_order[0] : PLACE_ONLY;
 
   // COVER POINTS
-  c_axi_reads_max : cover property (@(posedge i_clk) i_rst_n && reads_out == READS_MAX);
+  c_axi_reads_max :
+  cover property (@(posedge i_clk) i_rst_n && reads_out == READS_MAX);
 
   c_axi_read_ends_at_4k :
   cover property (@(posedge i_clk) i_read_accept && i_read_beats == i_read_page_left
@@ -107,12 +110,24 @@ module dhk_cover_dma #(
   cover property (@(posedge i_clk) i_write_accept && i_write_beats == i_write_page_left
       && i_write_beats < 9'(i_write_left));
 
-  c_axi_read_error_first : cover property (@(posedge i_clk) read_failed && read_head == PLACE_FIRST);
-  c_axi_read_error_middle : cover property (@(posedge i_clk) read_failed && read_head == PLACE_MIDDLE);
-  c_axi_read_error_last : cover property (@(posedge i_clk) read_failed && read_head == PLACE_LAST);
-  c_axi_write_error_first : cover property (@(posedge i_clk) write_failed && write_head == PLACE_FIRST);
-  c_axi_write_error_middle : cover property (@(posedge i_clk) write_failed && write_head == PLACE_MIDDLE);
-  c_axi_write_error_last : cover property (@(posedge i_clk) write_failed && write_head == PLACE_LAST);
+  c_axi_read_error_first :
+  cover property (@(posedge i_clk) read_failed && read_head == PLACE_FIRST);
+  c_axi_read_error_middle :
+  cover property (@(posedge i_clk) read_failed && read_head == PLACE_MIDDLE);
+  c_axi_read_error_last :
+  cover property (@(posedge i_clk) read_failed && read_head == PLACE_LAST);
+  c_axi_write_error_first :
+  cover property (@(posedge i_clk) write_failed && write_head == PLACE_FIRST);
+  c_axi_write_error_middle :
+  cover property (@(posedge i_clk) write_failed && write_head == PLACE_MIDDLE);
+  c_axi_write_error_last :
+  cover property (@(posedge i_clk) write_failed && write_head == PLACE_LAST);
+
+  // REFUSED WORK
+  c_dma_command_while_busy :
+  cover property (@(posedge i_clk) i_rst_n && i_drop);
+  c_dma_key_withdrawn :
+  cover property (@(posedge i_clk) i_rst_n && i_key_drop);
 
 endmodule
 
@@ -138,5 +153,7 @@ bind dhk_dma dhk_cover_dma #(
     .i_write_accept   (write_burst_accept),
     .i_write_beats    (u_write_burst.beats),
     .i_write_left     (8'(u_write_burst.left_r)),
-    .i_write_page_left(u_write_burst.page_left)
+    .i_write_page_left(u_write_burst.page_left),
+    .i_drop           (i_cmd_valid && !cmd_take),
+    .i_key_drop       (aw_key_drop)
 );

@@ -876,15 +876,11 @@ module dhk_dma
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_cmd_valid && i_cmd.op != DMA_ABORT && cmd_blocked |=> o_fault);
 
-  c_command_slip :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_fault);
 
   a_key_not_after_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_axi_awvalid && aw_source_r == SOURCE_KEY && !aw_shown_r |-> !i_stop);
 
-  c_key_withdrawn :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) aw_key_drop);
 
   a_feed_keeps_up :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
