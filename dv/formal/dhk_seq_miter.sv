@@ -26,6 +26,12 @@ module dhk_seq_miter
     input logic                    i_ks_busy,
     input logic                    i_dma_busy,
     input logic                    i_unit_fault,
+    input logic                    i_poly_busy,
+    input logic                    i_pams_busy,
+    input logic                    i_decode_busy,
+    input logic                    i_mk_busy,
+    input logic                    i_xof_busy,
+    input logic                    i_cbd_busy,
     input logic                    i_mk_rand_req
 );
 
@@ -118,6 +124,12 @@ module dhk_seq_miter
         .i_ks_busy         (i_ks_busy),
         .i_dma_busy        (i_dma_busy),
         .i_unit_fault      (i_unit_fault),
+        .i_poly_busy       (i_poly_busy),
+        .i_pams_busy       (i_pams_busy),
+        .i_decode_busy     (i_decode_busy),
+        .i_mk_busy         (i_mk_busy),
+        .i_xof_busy        (i_xof_busy),
+        .i_cbd_busy        (i_cbd_busy),
         .i_mk_rand_req     (i_mk_rand_req),
         .o_rand_alloc      (rand_alloc[c])
     );
@@ -187,6 +199,10 @@ module dhk_seq_miter
       assert (g_copy[0].u_seq.rng_underflow_r == g_copy[1].u_seq.rng_underflow_r);
       assert (g_copy[0].u_seq.unit_fault_r == g_copy[1].u_seq.unit_fault_r);
       assert (g_copy[0].u_seq.fault_r == g_copy[1].u_seq.fault_r);
+      assert (g_copy[0].u_seq.job_fault_r == g_copy[1].u_seq.job_fault_r);
+      assert (g_copy[0].u_seq.check_end_r == g_copy[1].u_seq.check_end_r);
+      assert (g_copy[0].u_seq.window_end_r == g_copy[1].u_seq.window_end_r);
+      assert (g_copy[0].u_seq.check_issue_r == g_copy[1].u_seq.check_issue_r);
       assert (g_copy[0].u_seq.sweep_done_r == g_copy[1].u_seq.sweep_done_r);
       assert (g_copy[0].u_seq.issue_r == g_copy[1].u_seq.issue_r);
       assert (g_copy[0].u_seq.dma_cmd_r == g_copy[1].u_seq.dma_cmd_r);

@@ -9,6 +9,7 @@ module dhk_decode
     input  logic                            i_cmd_valid,
     input  decode_cmd_t                     i_cmd,
     output logic                            o_fault,       // a START was dropped
+    output logic                            o_busy,        // a coefficient in the lane
     input  logic                            i_coef_valid,
     input  coef_sh_t                        i_coef,        // w, three shares, coefficient 0 first
     input  logic        [RAND_W_DECODE-1:0] i_rand,
@@ -46,6 +47,7 @@ module dhk_decode
   end
 
   assign o_fault = fault_r;
+  assign o_busy  = lane_busy;
 
   // COMPARISON LANE
   // Compress_1(w) = 1 exactly for w in [833, 2496], the interval of c = 1 at d = 1.

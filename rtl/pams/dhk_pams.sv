@@ -9,6 +9,7 @@ module dhk_pams
     input  logic                        i_cmd_valid,
     input  pams_cmd_t                   i_cmd,
     output logic                        o_fault,       // a command was dropped
+    output logic                        o_busy,        // a row result or the selection runs
     input  logic                        i_coef_valid,
     input  coef_sh_t                    i_coef,        // u' then v', three shares
     input  code_t                       i_code,        // public c of the same coefficient
@@ -63,6 +64,7 @@ module dhk_pams
   end
 
   assign o_fault = fault_r;
+  assign o_busy  = busy_r || lane_busy || flag_sent_r != '0;
 
   width_t width_r;
   logic [STEP_W-1:0] step_r;

@@ -74,6 +74,12 @@ module dhk_seq
     input logic    i_ks_busy,
     input logic    i_dma_busy,        // o_busy of dhk_dma, counted in the sweep
     input logic    i_unit_fault,      // OR of the o_fault of every unit
+    input logic    i_poly_busy,
+    input logic    i_pams_busy,
+    input logic    i_decode_busy,
+    input logic    i_mk_busy,
+    input logic    i_xof_busy,
+    input logic    i_cbd_busy,
 
     // RANDOM ALLOCATION
     input  logic        i_mk_rand_req,
@@ -136,7 +142,9 @@ module dhk_seq
   logic rng_es_failure_r;
   logic rng_underflow_r;
   logic unit_fault_r;
-  logic fault_r;  // rise of i_unit_fault
+  logic fault_r;  // rise of i_unit_fault, or a late unit
+  logic job_fault_r;  // the running job has met a fault
+  logic job_fault_nxt;
   logic sweep_done_r;
   logic sweep_done_nxt;
 
@@ -230,12 +238,19 @@ module dhk_seq
   // consumer registers that a window still loads.
   assign drain_ready = busy_r == '0 && issue_r == '0 && !rng_pending_r && !draw_open;
 
+  // A unit that dropped a command never reports its done, so after a fault a job no longer
+  // waits on dhk_dma, the keyslot or dhk_rng. It runs to its next barrier, and the clear
+  // program ends whatever those units still run.
+  logic fault_seen;
+
+  assign fault_seen = (mode_r == MODE_RUN || mode_r == MODE_DRAIN) && (fault_r || job_fault_r);
+
   always_comb begin
     unique case (wait_r)
       WAIT_COUNT: step_end = count_r == '0;
-      WAIT_DMA: step_end = !step_first_r && dma_quiet;
-      WAIT_KEYSLOT: step_end = !step_first_r && ks_quiet;
-      WAIT_RNG: step_end = !step_first_r && rng_quiet;
+      WAIT_DMA: step_end = !step_first_r && (dma_quiet || fault_seen);
+      WAIT_KEYSLOT: step_end = !step_first_r && (ks_quiet || fault_seen);
+      WAIT_RNG: step_end = !step_first_r && (rng_quiet || fault_seen);
       default: step_end = !step_first_r && units_idle;
     endcase
     step_end = step_live_r && step_end;
@@ -400,6 +415,50 @@ module dhk_seq
     end
   end
 
+  // LATE UNITS
+  // A unit is gated once its enable runs out, and its o_busy then holds the value of its last
+  // enabled cycle. Busy in the first gated cycle means that a command of the window has not
+  // finished in its scheduled time, as when a stream beat was lost. A clear would hide that,
+  // so the generator also marks the clears issued right after a unit's work.
+  localparam unit_mask_t SCHEDULED_UNITS = unit_mask_t'((1 << UNIT_POLY) | (1 << UNIT_PAMS)
+      | (1 << UNIT_DECODE) | (1 << UNIT_MKECCAK) | (1 << UNIT_XOF) | (1 << UNIT_CBD));
+
+  unit_mask_t unit_busy;
+  unit_mask_t check_end_r;  // the running window is checked when it ends
+  unit_mask_t check_end_nxt;
+  unit_mask_t window_end_r;  // first gated cycle after a checked window
+  unit_mask_t window_end_nxt;
+  unit_mask_t check_issue_r;
+  unit_mask_t late;
+
+  always_comb begin
+    unit_busy = '0;
+    unit_busy[UNIT_POLY] = i_poly_busy;
+    unit_busy[UNIT_PAMS] = i_pams_busy;
+    unit_busy[UNIT_DECODE] = i_decode_busy;
+    unit_busy[UNIT_MKECCAK] = i_mk_busy;
+    unit_busy[UNIT_XOF] = i_xof_busy;
+    unit_busy[UNIT_CBD] = i_cbd_busy;
+    for (int u = 0; u < UNITS; u++) begin
+      check_end_nxt[u]  = issue_nxt[u] ? step.check_end[u] : check_end_r[u];
+      window_end_nxt[u] = check_end_r[u] && busy_r[u] == enable_len_t'(1) && !issue_nxt[u];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_end_r   <= '0;
+      window_end_r  <= '0;
+      check_issue_r <= '0;
+    end else begin
+      check_end_r   <= check_end_nxt;
+      window_end_r  <= window_end_nxt;
+      check_issue_r <= issue_nxt & step.check_issue;
+    end
+  end
+
+  assign late = (window_end_r | check_issue_r) & unit_busy;
+
   // dhk_rng loads the consumer registers at the end of every allocation cycle, and a CBD
   // residue draw takes its second chunk in the cycle after, so both cycles are enabled.
   logic draw;
@@ -440,6 +499,7 @@ module dhk_seq
     ctrl_nxt = ctrl_r;
     ctrl_seen_nxt = ctrl_seen_r || o_ks_abort;
     ctrl_guard_nxt = 1'b0;
+    job_fault_nxt = fault_seen;
     sweep_done_nxt = 1'b0;
     o_job_done = 1'b0;
     o_ctrl_done = 1'b0;
@@ -545,8 +605,10 @@ module dhk_seq
   assign o_ks_abort_zeroize = i_ctrl_zeroize;
 
   // dhk_rng ends a reseed or secret draw on this level, because a draw stalled on the entropy
-  // source would otherwise hold the wait or the drain until the source delivers again.
-  assign o_rng_abort = ctrl_request && (mode_r == MODE_RUN || mode_r == MODE_DRAIN);
+  // source would otherwise hold the wait or the drain until the source delivers again. After
+  // a fault its done also ends the pending reseed whose command dhk_rng may have dropped,
+  // because the abort ends the draw that kept it busy.
+  assign o_rng_abort = (ctrl_request || fault_seen) && (mode_r == MODE_RUN || mode_r == MODE_DRAIN);
 
   // A stop closes the draw windows that last to the end of the program, while a load can still
   // have beats on their way to the keyslot. The keyslot ends the load on this signal and takes
@@ -602,6 +664,7 @@ module dhk_seq
       rng_underflow_r <= 1'b0;
       unit_fault_r <= 1'b0;
       fault_r <= 1'b0;
+      job_fault_r <= 1'b0;
       sweep_done_r <= 1'b0;
       issue_r <= '0;
       dma_cmd_r <= '0;
@@ -639,7 +702,8 @@ module dhk_seq
       rng_underflow_r <= i_rng_underflow;
       // A unit gated after a dropped command holds its o_fault, so only the rise counts
       unit_fault_r <= i_unit_fault;
-      fault_r <= i_unit_fault && !unit_fault_r;
+      fault_r <= (i_unit_fault && !unit_fault_r) || late != '0;
+      job_fault_r <= job_fault_nxt;
       sweep_done_r <= sweep_done_nxt;
       issue_r <= issue_nxt;
       dma_cmd_r <= dma_cmd_nxt;
@@ -689,9 +753,10 @@ module dhk_seq
   a_done_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_job_done && o_ctrl_done));
 
-  a_dma_one_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dma_cmd_valid && o_dma_cmd.op != DMA_ABORT |-> !dma_pending_r);
+  // dhk_dma drops a command that meets a late one and reports it on o_fault
+  c_dma_command_while_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_dma_cmd_valid && o_dma_cmd.op != DMA_ABORT && dma_pending_r);
 
   a_no_memory_wait_in_compute :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -717,7 +782,20 @@ module dhk_seq
       i_unit_fault
   ) && !$past(
       unit_fault_r
+  ) || $past(
+      late != '0
   ));
+
+  // The windows of these units hold only commands that they run on their own schedule
+  a_late_only_scheduled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((check_end_r | check_issue_r) & ~SCHEDULED_UNITS) == '0);
+
+  // A job that met a fault waits on no unit that could have dropped its command
+  a_no_wait_after_fault :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fault_seen && step_live_r && !step_first_r && wait_r inside {WAIT_DMA, WAIT_KEYSLOT, WAIT_RNG}
+      |-> step_end);
 
   a_fault_stops_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

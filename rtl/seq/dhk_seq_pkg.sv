@@ -144,14 +144,16 @@ package dhk_seq_pkg;
 
   // MICROCODE STEP
   typedef struct packed {
-    logic                      last;     // program ends after this step
-    logic                      barrier;  // no stream crosses the start of this step
+    logic                      last;         // program ends after this step
+    logic                      barrier;      // no stream crosses the start of this step
     phase_e                    phase;
     wait_e                     wait_on;
     delay_t                    delay;
     cond_e                     cond;
     unit_mask_t                issue;
-    enable_len_t [UNITS-1:0]   enable;   // zero runs to the unit's done (DMA, RNG, keyslot)
+    enable_len_t [UNITS-1:0]   enable;       // zero runs to the unit's done (DMA, RNG, keyslot)
+    unit_mask_t                check_end;    // o_busy low once the enable runs out
+    unit_mask_t                check_issue;  // o_busy low in the issue cycle of a clear
     dma_rom_t                  dma;
     poly_cmd_t                 poly;
     mk_rom_t                   mkeccak;

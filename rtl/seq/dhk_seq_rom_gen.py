@@ -64,10 +64,6 @@ class Packages:
                 fail("cannot evaluate %s = %s in %s (%s)" % (name, text, package, error))
         return self.values[name]
 
-    # A unit whose clear takes one cycle need not name its latency
-    def optional(self, name, default):
-        return self[name] if name in self.text else default
-
     def evaluate(self, node):
         if isinstance(node, ast.Constant) and isinstance(node.value, int):
             return node.value
@@ -146,8 +142,11 @@ DECODE_DRAWS = N + PKG["LANE_DRAW_LAST"] - PKG["LANE_DRAW_FIRST"]
 PAMS_DRAW_START = POLY_OUT - RNG_ALLOC_LEAD
 PAMS_CLEAR_ENABLE = PKG["PAMS_CLEAR_LATENCY"] + 1
 DECODE_CLEAR_ENABLE = PKG["DECODE_CLEAR_LATENCY"] + 1
-CBD_CLEAR_ENABLE = PKG.optional("CBD_CLEAR_LATENCY", 1) + 1
-XOF_CLEAR_ENABLE = PKG.optional("XOF_CLEAR_LATENCY", 1) + 1
+CBD_CLEAR_ENABLE = PKG["CBD_CLEAR_LATENCY"] + 1
+XOF_CLEAR_ENABLE = PKG["XOF_CLEAR_LATENCY"] + 1
+CLEAR_ENABLES = dict(poly=POLY_LATENCY["CLEAR"], pams=PAMS_CLEAR_ENABLE, decode=DECODE_CLEAR_ENABLE,
+                     mkeccak=MK_CLEAR_ENABLE, xof=XOF_CLEAR_ENABLE, rng=RNG_CLEAR_ENABLE,
+                     cbd=CBD_CLEAR_ENABLE)
 
 # dhk_cbd extracts in the phase-0 cycles 1, 3, 5 and so on after its command and gives
 # each coefficient 21 cycles after its extraction. Lanes 0 to 16 of an eta 3 PRF are spent
@@ -834,8 +833,14 @@ def steps_of(prog):
             if rng and rng[2]["op"] == "RNG_CLEAR" and None in window_free:
                 fail("%s-%d: draw window held past RNG_CLEAR in cycle %d"
                      % (prog.name, prog.pset, cycle))
+            checks = dict(check_end=set(), check_issue=set())
+            for unit in units:
+                kind, on = segment.checks.get((cycle, unit), (None, False))
+                if on:
+                    checks[kind].add(unit)
             step = dict(phase=segment.phase, wait=wait, delay=delay, cond=conds.pop(),
                         units=units, windows=windows, segment=segment_index, cycle=cycle,
+                        check_end=checks["check_end"], check_issue=checks["check_issue"],
                         links={l for c in commands for l in c[5]} | {l for d in draws for l in d[3]})
             # Long waits are split into empty steps
             while step["delay"] > DELAY_MAX:
@@ -844,6 +849,7 @@ def steps_of(prog):
                 steps.append(step)
                 step = dict(phase=segment.phase, wait=wait, delay=rest, cond="COND_ALWAYS",
                             units={}, windows={}, links=set(), segment=segment_index,
+                            check_end=set(), check_issue=set(),
                             cycle=step["cycle"] + DELAY_MAX)
             steps.append(step)
 
@@ -950,6 +956,66 @@ def stretch_enables(prog):
                             for c in segment.commands]
 
 
+# LATENESS CHECKS
+# dhk_seq compares the o_busy of these units with their enable windows. A unit is gated
+# once its window runs out and its o_busy holds its last value, so the first gated cycle
+# shows whether every command of the window finished inside it. A clear takes the unit in
+# any state and would hide a late command, so o_busy is also checked in the issue cycle of
+# a clear that follows the unit's last command in the same segment.
+CHECKED = ("poly", "pams", "decode", "mkeccak", "xof", "cbd")
+CLEAR_OPS = dict(poly="POLY_CLEAR", pams="PAMS_OP_CLEAR", decode="DECODE_OP_CLEAR",
+                 mkeccak="MK_CLEAR", xof="XOF_CLEAR", cbd="CBD_CLEAR")
+
+
+# Cycles from a command to the first cycle with o_busy low. dhk_mkeccak, dhk_xof and
+# dhk_cbd drop o_busy in their o_done cycle, the last one enabled, and dhk_poly in the cycle
+# after its last one. The lane of dhk_pams and dhk_decode is empty, and the match flag and
+# the selection of dhk_pams done, by the end of the command's enable.
+def busy_fall(unit, enable):
+    return enable - 1 if unit in ("mkeccak", "xof", "cbd") else enable
+
+
+# Marks each command of a checked unit, before the enables are stretched: check_end when its
+# window is checked as it runs out, check_issue for a clear whose unit must already be idle.
+# Every window end is checked, so the busy of every command must fall inside its own enable.
+# A late command of a job must stop the job before its outputs, so in the segment ahead of
+# the output phase the fault, one cycle after the first gated cycle, must come by the cycle
+# that fetches the first output step.
+def mark_checks(prog):
+    job = prog.name not in ("SWEEP", "CLEAR")
+    for index, segment in enumerate(prog.segments):
+        segment.checks = {}
+        before_output = index + 1 < len(prog.segments) \
+            and prog.segments[index + 1].phase == "PHASE_OUTPUT" and segment.phase != "PHASE_OUTPUT"
+        if not job:
+            continue
+        end = segment.end
+        if end is None:
+            end = max([c[0] + max(c[3], 1) for c in segment.commands] + [1])
+        for unit in CHECKED:
+            commands = sorted((c for c in segment.commands if c[1] == unit), key=lambda c: c[0])
+            falls = None
+            window_end = 0
+            for cycle, _, fields, enable, _, _ in commands:
+                if fields["op"] == CLEAR_OPS[unit]:
+                    if falls is not None and falls > cycle:
+                        fail("%s-%d: %s in cycle %d, the unit is busy to %d"
+                             % (prog.name, prog.pset, fields["op"], cycle, falls))
+                    segment.checks[(cycle, unit)] = ("check_issue", falls is not None)
+                    window_end = max(window_end, cycle + enable)
+                    falls = None
+                    continue
+                if busy_fall(unit, enable) > enable:
+                    fail("%s-%d: %s in cycle %d is busy past its enable"
+                         % (prog.name, prog.pset, fields["op"], cycle))
+                falls = max(falls or 0, cycle + busy_fall(unit, enable))
+                window_end = max(window_end, cycle + enable)
+                segment.checks[(cycle, unit)] = ("check_end", True)
+                if before_output and (segment.wait is not None or window_end + 2 > end):
+                    fail("%s-%d: %s window ends in cycle %d, too late for the end of its segment"
+                         " in cycle %d" % (prog.name, prog.pset, unit, window_end, end))
+
+
 # ENABLE FIGURES
 # Cycle of o_done of a command that runs until its done, or None where it waits on memory,
 # the entropy source, the key bus or a load from memory.
@@ -1053,8 +1119,8 @@ def cycles_of(prog):
 HOST_REQUEST = 2  # CTRL write to i_ctrl_valid of dhk_seq
 HOST_RECORD = 3  # o_ctrl_done to the record address, through ctrl_finish and the record request
 HOST_DONE_RECORD = 2  # o_job_done to the record address
-DMA_ABORT_DONE = PKG.optional("DMA_ABORT_LATENCY", 2)  # DMA_ABORT to o_done, nothing in flight
-DMA_WIPE = PKG.optional("DMA_WIPE_CYCLES", PKG["BUFFER_WORDS"])  # secret words of an IMPORT
+DMA_ABORT_DONE = 2  # DMA_ABORT to o_done with nothing in flight, from the dhk_dma notes
+DMA_WIPE = PKG["DMA_WIPE_CYCLES"]  # secret words of an IMPORT
 # A load or write of B beats is done within B + margin + L cycles of its command, which covers
 # the address, burst and buffer pipelines of dhk_dma
 DMA_LOAD_MARGIN = 8
@@ -1130,6 +1196,8 @@ def walk(prog, steps, p, last):
                 for j, at in placed:
                     for command in steps[j]["units"].values():
                         event = later(event, plus(at, command[3]))
+                        if command[2]["op"] == "KS_ZEROIZE":
+                            event = later(event, plus(at, command[3] + KS_PASS_GAP + KS_FREE["ZEROIZE"]))
             end = later(plus(issue[i], 1), event)
         ends[i] = end
         if i + 1 < len(steps):
@@ -1159,8 +1227,39 @@ def after_stop(prog, steps, placed, stop, clear_idle):
     abort_done = later(plus(drain, 2 + DMA_ABORT_DONE + wipe), plus(dma_last, 2))
     idle = plus(abort_done, 1 + clear_idle)
     if prog.name in ("IMPORT", "KEYGEN"):
-        idle = later(idle, plus(abort_done, 2 + KS_FREE["ZEROIZE"]))
+        # The DISCARD of the clear program meets the zeroize of the abort if it still runs,
+        # and dhk_keyslot then runs a second pass after the first
+        discard = plus(abort_done, 2)
+        idle = later(idle, plus(discard, KS_FREE["ZEROIZE"]),
+                     plus(abort_zeroize_end(steps, placed, stop), KS_PASS_GAP + KS_FREE["ZEROIZE"]))
     return plus(idle, HOST_RECORD)
+
+
+# dhk_host adds the target of an IMPORT, KEYGEN or ZEROIZE to the zeroize mask of an abort,
+# so dhk_keyslot starts a zeroize of the slot at the request. The abort ends a load, but a
+# read runs on and holds its store. A keyslot command issued after the request takes its
+# store from the zeroize, which starts again once the store is free, and a load issued then
+# holds its store up to the keyslot stop in the cycle after the stop. A ZEROIZE under way
+# holds the request's pass until it ends. Returns when the last such pass ends.
+KS_PASS_GAP = 2  # end of a pass to the end of the first cycle of the next
+
+
+def abort_zeroize_end(steps, placed, stop):
+    end = (KS_PASS_GAP + KS_FREE["ZEROIZE"], 0)
+    for j, at in placed:
+        if plus(at, 0) > stop:
+            continue
+        command = steps[j]["units"].get("keyslot")
+        if not command or command[2]["op"] in ("KS_NOP", "KS_OPEN", "KS_COMMIT", "KS_DISCARD"):
+            continue
+        if command[3]:
+            free = plus(at, command[3])
+        elif at > (0, 0):
+            free = plus(stop, 2)
+        else:
+            continue
+        end = later(end, plus(free, KS_PASS_GAP + KS_FREE["ZEROIZE"]))
+    return end
 
 
 # Worst stop of a program: over every pair of barriers the request reaches dhk_seq just after
@@ -1268,6 +1367,7 @@ def emit(programs, out):
         check_cbd_draws(prog)
         check_draw_links(prog)
         poly_channels(prog)
+        mark_checks(prog)
         stretch_enables(prog)
         starts.append((prog, len(entries)))
         prog.steps = steps_of(prog)
@@ -1335,6 +1435,8 @@ def emit(programs, out):
             "cond = %s" % step["cond"],
             "issue = 9'b%s" % issue,
             "enable = {%s}" % enable,
+            "check_end = 9'b%s" % "".join("1" if u in step["check_end"] else "0" for u in reversed(UNITS)),
+            "check_issue = 9'b%s" % "".join("1" if u in step["check_issue"] else "0" for u in reversed(UNITS)),
         ]
         for unit in UNITS:
             if unit in step["units"]:
@@ -1361,6 +1463,11 @@ def main():
         programs.append(encaps(pset))
     for pset in (512, 768, 1024):
         programs.append(keygen(pset))
+    if sys.argv[1] == "--clear-enables":
+        for unit in UNITS:
+            if unit in CLEAR_ENABLES:
+                sys.stdout.write("%s %d\n" % (unit, CLEAR_ENABLES[unit]))
+        return
     if sys.argv[1] == "--enables":
         for prog in programs:
             check_cbd_draws(prog)

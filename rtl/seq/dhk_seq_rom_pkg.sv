@@ -81,6 +81,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b011111110;
         step_at.enable = {13'd0, 13'd22, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -114,6 +116,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_ABORT,
             part: PART_C,
@@ -134,6 +138,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b011111110;
         step_at.enable = {13'd0, 13'd22, 13'd2, 13'd2, 13'd2, 13'd2, 13'd2, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -167,6 +173,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_TARGET;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_DISCARD, scratch: 1'd0, poly: 2'd0};
       end
       11'd4: begin
@@ -178,6 +186,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd386, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_ZEROIZE, scratch: 1'd0, poly: 2'd0};
       end
       11'd5: begin
@@ -189,6 +199,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
@@ -201,6 +213,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_DK_S,
@@ -221,6 +235,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd8: begin
         step_at.last = 1'b0;
@@ -231,6 +247,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_IMPORT, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -255,6 +273,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -275,6 +295,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -295,6 +317,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_DK_EK,
@@ -315,6 +339,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd179, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd13: begin
@@ -326,6 +352,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -346,6 +374,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -366,6 +396,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -386,6 +418,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -406,6 +440,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -426,6 +462,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -446,6 +484,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -466,6 +506,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -486,6 +528,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -506,6 +550,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -526,6 +572,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_DK_HZ,
@@ -546,6 +594,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -566,6 +616,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd26: begin
         step_at.last = 1'b1;
@@ -576,6 +628,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
@@ -601,6 +655,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
@@ -613,6 +669,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_DK_S,
@@ -633,6 +691,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd30: begin
         step_at.last = 1'b0;
@@ -643,6 +703,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_IMPORT, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -667,6 +729,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -687,6 +751,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -707,6 +773,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -727,6 +795,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_DK_EK,
@@ -747,6 +817,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd254, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd36: begin
@@ -758,6 +830,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -778,6 +852,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -798,6 +874,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -818,6 +896,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -838,6 +918,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -858,6 +940,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -878,6 +962,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -898,6 +984,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -918,6 +1006,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -938,6 +1028,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -958,6 +1050,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -978,6 +1072,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -998,6 +1094,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1018,6 +1116,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1038,6 +1138,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_DK_HZ,
@@ -1058,6 +1160,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1078,6 +1182,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd53: begin
         step_at.last = 1'b1;
@@ -1088,6 +1194,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
@@ -1113,6 +1221,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
@@ -1125,6 +1235,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_DK_S,
@@ -1145,6 +1257,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd57: begin
         step_at.last = 1'b0;
@@ -1155,6 +1269,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_IMPORT, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -1179,6 +1295,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1199,6 +1317,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1219,6 +1339,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1239,6 +1361,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1259,6 +1383,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_DK_EK,
@@ -1279,6 +1405,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd329, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd64: begin
@@ -1290,6 +1418,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1310,6 +1440,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1330,6 +1462,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1350,6 +1484,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1370,6 +1506,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1390,6 +1528,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1410,6 +1550,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1430,6 +1572,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1450,6 +1594,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1470,6 +1616,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1490,6 +1638,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1510,6 +1660,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1530,6 +1682,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1550,6 +1704,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1570,6 +1726,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1590,6 +1748,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1610,6 +1770,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1630,6 +1792,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1650,6 +1814,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_DK_HZ,
@@ -1670,6 +1836,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1690,6 +1858,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd85: begin
         step_at.last = 1'b1;
@@ -1700,6 +1870,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
@@ -1725,6 +1897,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd87: begin
@@ -1736,6 +1910,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_C,
@@ -1756,6 +1932,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd89: begin
         step_at.last = 1'b0;
@@ -1766,6 +1944,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd266, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -1786,6 +1966,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1806,6 +1988,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd266, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -1826,6 +2010,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -1846,6 +2032,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1866,6 +2054,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd266, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -1886,6 +2076,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1906,6 +2098,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -1926,6 +2120,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd10, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_Z, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -1950,6 +2146,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd1694, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_J,
             keygen: 1'd0,
@@ -1968,6 +2166,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_RHO, scratch: 1'd0, poly: 2'd0};
       end
       11'd100: begin
@@ -1979,6 +2179,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -1999,6 +2201,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd9, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_RHO, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd102: begin
@@ -2010,6 +2214,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_HEK, scratch: 1'd0, poly: 2'd0};
       end
       11'd103: begin
@@ -2021,6 +2227,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -2041,6 +2249,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -2061,6 +2271,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd0};
       end
       11'd106: begin
@@ -2072,6 +2284,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -2095,6 +2309,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -2115,6 +2331,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -2135,6 +2353,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd1};
       end
       11'd110: begin
@@ -2146,6 +2366,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -2169,6 +2391,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -2189,6 +2413,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -2209,6 +2435,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -2229,6 +2457,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_SUB,
             dst: 3'd4,
@@ -2249,6 +2479,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -2269,6 +2501,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000001010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd296, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000001010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -2290,6 +2524,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -2313,6 +2549,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010010000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd276, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_G,
             keygen: 1'd0,
@@ -2332,6 +2570,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -2355,6 +2595,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd7,
@@ -2375,6 +2617,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd990, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -2393,6 +2637,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
       11'd123: begin
@@ -2404,6 +2650,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -2427,6 +2675,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd745, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -2447,6 +2697,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -2470,6 +2722,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd990, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -2488,6 +2742,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -2508,6 +2764,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
       11'd129: begin
@@ -2519,6 +2777,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -2542,6 +2802,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd745, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -2562,6 +2824,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -2585,6 +2849,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -2603,6 +2869,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -2623,6 +2891,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd135: begin
@@ -2634,6 +2904,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd136: begin
@@ -2645,6 +2917,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -2668,6 +2942,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -2688,6 +2964,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd305, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -2708,6 +2986,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
       11'd140: begin
@@ -2719,6 +2999,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -2739,6 +3021,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd142: begin
@@ -2750,6 +3034,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -2770,6 +3056,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -2790,6 +3078,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -2811,6 +3101,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -2831,6 +3123,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -2854,6 +3148,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd0, drain: 1'd0};
       end
       11'd148: begin
@@ -2865,6 +3161,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -2883,6 +3181,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -2903,6 +3203,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd151: begin
@@ -2914,6 +3216,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd152: begin
@@ -2925,6 +3229,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -2948,6 +3254,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -2968,6 +3276,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd295, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -2988,6 +3298,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd156: begin
@@ -2999,6 +3311,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -3019,6 +3333,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -3039,6 +3355,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -3060,6 +3378,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -3080,6 +3400,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -3103,6 +3425,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -3121,6 +3445,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -3141,6 +3467,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd0};
       end
       11'd164: begin
@@ -3152,6 +3480,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd165: begin
@@ -3163,6 +3493,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -3186,6 +3518,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -3206,6 +3540,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd295, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -3226,6 +3562,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd1};
       end
       11'd169: begin
@@ -3237,6 +3575,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000010000;
         step_at.mkeccak = '{
             op: MK_CLEAR,
             keygen: 1'd0,
@@ -3255,6 +3595,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -3275,6 +3617,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -3295,6 +3639,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -3315,6 +3661,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -3336,6 +3684,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -3356,6 +3706,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -3379,6 +3731,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000100;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd48, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000100;
+        step_at.check_issue = 9'b000000000;
         step_at.pams = '{op: PAMS_OP_SELECT, d: 4'd0};
         step_at.window[1] = '{
             load: 1'b1,
@@ -3403,6 +3757,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000001010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000001010;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -3424,6 +3780,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_NOP, scratch: 1'd0, poly: 2'd0};
       end
       11'd179: begin
@@ -3435,6 +3793,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
       11'd180: begin
@@ -3446,6 +3806,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000100;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.pams = '{op: PAMS_OP_CLEAR, d: 4'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
@@ -3458,6 +3820,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_MEMORY;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STORE_K,
             part: PART_C,
@@ -3478,6 +3842,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd183: begin
@@ -3489,6 +3855,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_C,
@@ -3509,6 +3877,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd185: begin
         step_at.last = 1'b0;
@@ -3519,6 +3889,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd266, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -3539,6 +3911,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -3559,6 +3933,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd266, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -3579,6 +3955,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -3599,6 +3977,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -3619,6 +3999,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd266, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd2,
@@ -3639,6 +4021,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -3659,6 +4043,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -3679,6 +4065,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd389, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -3699,6 +4087,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -3719,6 +4109,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd10, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_Z, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -3743,6 +4135,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd2540, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_J,
             keygen: 1'd0,
@@ -3761,6 +4155,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_RHO, scratch: 1'd0, poly: 2'd0};
       end
       11'd198: begin
@@ -3772,6 +4168,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -3792,6 +4190,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd9, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_RHO, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd200: begin
@@ -3803,6 +4203,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_HEK, scratch: 1'd0, poly: 2'd0};
       end
       11'd201: begin
@@ -3814,6 +4216,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd2,
@@ -3834,6 +4238,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -3854,6 +4260,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -3874,6 +4282,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -3894,6 +4304,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd0};
       end
       11'd206: begin
@@ -3905,6 +4317,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -3928,6 +4342,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -3948,6 +4364,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -3968,6 +4386,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd1};
       end
       11'd210: begin
@@ -3979,6 +4399,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -4002,6 +4424,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -4022,6 +4446,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd2};
       end
       11'd213: begin
@@ -4033,6 +4459,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -4056,6 +4484,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -4076,6 +4506,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -4096,6 +4528,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -4116,6 +4550,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -4136,6 +4572,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_SUB,
             dst: 3'd4,
@@ -4156,6 +4594,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000001010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd296, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000001010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -4177,6 +4617,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -4200,6 +4642,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -4220,6 +4664,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_MESSAGE, eta3: 1'd0};
       end
       11'd223: begin
@@ -4231,6 +4677,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -4254,6 +4702,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd7,
@@ -4274,6 +4724,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -4294,6 +4746,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd276, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_G,
             keygen: 1'd0,
@@ -4312,6 +4766,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -4330,6 +4786,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd229: begin
@@ -4341,6 +4799,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -4364,6 +4824,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -4384,6 +4846,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -4402,6 +4866,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -4422,6 +4888,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd234: begin
@@ -4433,6 +4901,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -4456,6 +4926,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -4476,6 +4948,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -4494,6 +4968,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -4514,6 +4990,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd239: begin
@@ -4525,6 +5003,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -4548,6 +5028,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd2,
@@ -4568,6 +5050,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -4586,6 +5070,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd2,
@@ -4606,6 +5092,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd244: begin
@@ -4617,6 +5105,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd245: begin
@@ -4628,6 +5118,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -4651,6 +5143,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -4671,6 +5165,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd304, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -4691,6 +5187,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
       11'd249: begin
@@ -4702,6 +5200,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -4722,6 +5222,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd1};
       end
       11'd251: begin
@@ -4733,6 +5235,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -4753,6 +5257,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd253: begin
@@ -4764,6 +5270,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -4784,6 +5292,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -4804,6 +5314,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -4825,6 +5337,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -4845,6 +5359,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -4868,6 +5384,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd0};
       end
       11'd259: begin
@@ -4879,6 +5397,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -4897,6 +5417,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -4917,6 +5439,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
       11'd262: begin
@@ -4928,6 +5452,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd263: begin
@@ -4939,6 +5465,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -4962,6 +5490,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -4982,6 +5512,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd295, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -5002,6 +5534,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd267: begin
@@ -5013,6 +5547,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -5033,6 +5569,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd269: begin
@@ -5044,6 +5582,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -5064,6 +5604,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -5084,6 +5626,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -5105,6 +5649,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -5125,6 +5671,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -5148,6 +5696,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd0};
       end
       11'd275: begin
@@ -5159,6 +5709,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -5177,6 +5729,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -5197,6 +5751,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
       11'd278: begin
@@ -5208,6 +5764,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd279: begin
@@ -5219,6 +5777,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -5242,6 +5802,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -5262,6 +5824,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd295, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -5282,6 +5846,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
       11'd283: begin
@@ -5293,6 +5859,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -5313,6 +5881,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd285: begin
@@ -5324,6 +5894,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -5344,6 +5916,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -5364,6 +5938,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -5385,6 +5961,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -5405,6 +5983,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -5428,6 +6008,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -5446,6 +6028,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -5466,6 +6050,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd0};
       end
       11'd293: begin
@@ -5477,6 +6063,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd294: begin
@@ -5488,6 +6076,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -5511,6 +6101,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -5531,6 +6123,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd295, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -5551,6 +6145,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd1};
       end
       11'd298: begin
@@ -5562,6 +6158,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000010000;
         step_at.mkeccak = '{
             op: MK_CLEAR,
             keygen: 1'd0,
@@ -5580,6 +6178,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -5600,6 +6200,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd2};
       end
       11'd301: begin
@@ -5611,6 +6213,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -5631,6 +6235,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -5651,6 +6257,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -5671,6 +6279,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -5692,6 +6302,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -5712,6 +6324,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -5735,6 +6349,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000100;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd48, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000100;
+        step_at.check_issue = 9'b000000000;
         step_at.pams = '{op: PAMS_OP_SELECT, d: 4'd0};
         step_at.window[1] = '{
             load: 1'b1,
@@ -5759,6 +6375,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000001010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000001010;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -5780,6 +6398,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_NOP, scratch: 1'd0, poly: 2'd0};
       end
       11'd310: begin
@@ -5791,6 +6411,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
       11'd311: begin
@@ -5802,6 +6424,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000100;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.pams = '{op: PAMS_OP_CLEAR, d: 4'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
@@ -5814,6 +6438,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_MEMORY;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STORE_K,
             part: PART_C,
@@ -5834,6 +6460,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd314: begin
@@ -5845,6 +6473,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_C,
@@ -5865,6 +6495,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd316: begin
         step_at.last = 1'b0;
@@ -5875,6 +6507,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd266, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -5895,6 +6529,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -5915,6 +6551,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd266, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -5935,6 +6573,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -5955,6 +6595,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -5975,6 +6617,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd266, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd2,
@@ -5995,6 +6639,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6015,6 +6661,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -6035,6 +6683,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd389, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd3,
@@ -6055,6 +6705,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6075,6 +6727,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd266, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -6095,6 +6749,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6115,6 +6771,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd2,
@@ -6135,6 +6793,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd10, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_Z, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -6159,6 +6819,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd3386, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_J,
             keygen: 1'd0,
@@ -6177,6 +6839,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_RHO, scratch: 1'd0, poly: 2'd0};
       end
       11'd332: begin
@@ -6188,6 +6852,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6208,6 +6874,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd9, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_RHO, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd334: begin
@@ -6219,6 +6887,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd11, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_HEK, scratch: 1'd0, poly: 2'd0};
       end
       11'd335: begin
@@ -6230,6 +6900,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6250,6 +6922,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd3,
@@ -6270,6 +6944,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6290,6 +6966,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -6310,6 +6988,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd0};
       end
       11'd340: begin
@@ -6321,6 +7001,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -6344,6 +7026,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6364,6 +7048,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -6384,6 +7070,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd1};
       end
       11'd344: begin
@@ -6395,6 +7083,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -6418,6 +7108,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6438,6 +7130,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -6458,6 +7152,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd2};
       end
       11'd348: begin
@@ -6469,6 +7165,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -6492,6 +7190,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6512,6 +7212,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -6532,6 +7234,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd260, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_S, scratch: 1'd0, poly: 2'd3};
       end
       11'd352: begin
@@ -6543,6 +7247,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -6566,6 +7272,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6586,6 +7294,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -6606,6 +7316,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6626,6 +7338,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6646,6 +7360,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_SUB,
             dst: 3'd4,
@@ -6666,6 +7382,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000001010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd296, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000001010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -6687,6 +7405,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -6710,6 +7430,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6730,6 +7452,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_MESSAGE, eta3: 1'd0};
       end
       11'd362: begin
@@ -6741,6 +7465,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -6764,6 +7490,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd7,
@@ -6784,6 +7512,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6804,6 +7534,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -6824,6 +7556,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd276, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_G,
             keygen: 1'd0,
@@ -6842,6 +7576,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -6860,6 +7596,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd369: begin
@@ -6871,6 +7609,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -6894,6 +7634,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -6914,6 +7656,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -6932,6 +7676,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -6952,6 +7698,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd374: begin
@@ -6963,6 +7711,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -6986,6 +7736,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -7006,6 +7758,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -7024,6 +7778,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -7044,6 +7800,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd379: begin
@@ -7055,6 +7813,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -7078,6 +7838,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd2,
@@ -7098,6 +7860,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -7116,6 +7880,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd2,
@@ -7136,6 +7902,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd384: begin
@@ -7147,6 +7915,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -7170,6 +7940,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd3,
@@ -7190,6 +7962,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -7208,6 +7982,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd3,
@@ -7228,6 +8004,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd389: begin
@@ -7239,6 +8017,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd390: begin
@@ -7250,6 +8030,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -7273,6 +8055,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -7293,6 +8077,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd304, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7313,6 +8099,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
       11'd394: begin
@@ -7324,6 +8112,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7344,6 +8134,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd1};
       end
       11'd396: begin
@@ -7355,6 +8147,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7375,6 +8169,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
       11'd398: begin
@@ -7386,6 +8182,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7406,6 +8204,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd400: begin
@@ -7417,6 +8217,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -7437,6 +8239,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -7457,6 +8261,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -7478,6 +8284,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -7498,6 +8306,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -7521,6 +8331,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd0, drain: 1'd0};
       end
       11'd406: begin
@@ -7532,6 +8344,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -7550,6 +8364,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7570,6 +8386,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd409: begin
@@ -7581,6 +8399,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd410: begin
@@ -7592,6 +8412,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -7615,6 +8437,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -7635,6 +8459,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd295, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7655,6 +8481,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
       11'd414: begin
@@ -7666,6 +8494,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7686,6 +8516,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd416: begin
@@ -7697,6 +8529,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7717,6 +8551,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd418: begin
@@ -7728,6 +8564,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -7748,6 +8586,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -7768,6 +8608,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -7789,6 +8631,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -7809,6 +8653,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -7832,6 +8678,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd0};
       end
       11'd424: begin
@@ -7843,6 +8691,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -7861,6 +8711,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7881,6 +8733,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
       11'd427: begin
@@ -7892,6 +8746,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd428: begin
@@ -7903,6 +8759,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -7926,6 +8784,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -7946,6 +8806,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd295, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7966,6 +8828,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
       11'd432: begin
@@ -7977,6 +8841,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -7997,6 +8863,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
       11'd434: begin
@@ -8008,6 +8876,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -8028,6 +8898,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd436: begin
@@ -8039,6 +8911,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -8059,6 +8933,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -8079,6 +8955,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -8100,6 +8978,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -8120,6 +9000,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -8143,6 +9025,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd3, buffer: 1'd0, drain: 1'd0};
       end
       11'd442: begin
@@ -8154,6 +9038,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -8172,6 +9058,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -8192,6 +9080,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
       11'd445: begin
@@ -8203,6 +9093,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd446: begin
@@ -8214,6 +9106,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -8237,6 +9131,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -8257,6 +9153,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd295, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -8277,6 +9175,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd3, buffer: 1'd0, drain: 1'd1};
       end
       11'd450: begin
@@ -8288,6 +9188,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -8308,6 +9210,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
       11'd452: begin
@@ -8319,6 +9223,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -8339,6 +9245,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd454: begin
@@ -8350,6 +9258,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -8370,6 +9280,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -8390,6 +9302,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -8411,6 +9325,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -8431,6 +9347,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -8454,6 +9372,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -8472,6 +9392,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -8492,6 +9414,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd0};
       end
       11'd462: begin
@@ -8503,6 +9427,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd463: begin
@@ -8514,6 +9440,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -8537,6 +9465,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -8557,6 +9487,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd295, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -8577,6 +9509,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd1};
       end
       11'd467: begin
@@ -8588,6 +9522,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000010000;
         step_at.mkeccak = '{
             op: MK_CLEAR,
             keygen: 1'd0,
@@ -8606,6 +9542,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -8626,6 +9564,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd2};
       end
       11'd470: begin
@@ -8637,6 +9577,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -8657,6 +9599,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd0, poly: 2'd3};
       end
       11'd472: begin
@@ -8668,6 +9612,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -8688,6 +9634,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -8708,6 +9656,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -8728,6 +9678,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000110;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd297, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000110;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -8749,6 +9701,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -8769,6 +9723,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -8792,6 +9748,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000100;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd48, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000100;
+        step_at.check_issue = 9'b000000000;
         step_at.pams = '{op: PAMS_OP_SELECT, d: 4'd0};
         step_at.window[1] = '{
             load: 1'b1,
@@ -8816,6 +9774,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000001010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000001010;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -8837,6 +9797,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_NOP, scratch: 1'd0, poly: 2'd0};
       end
       11'd481: begin
@@ -8848,6 +9810,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
       11'd482: begin
@@ -8859,6 +9823,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000100;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.pams = '{op: PAMS_OP_CLEAR, d: 4'd0};
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
@@ -8871,6 +9837,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_MEMORY;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STORE_K,
             part: PART_C,
@@ -8891,6 +9859,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd485: begin
@@ -8902,6 +9872,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_EK,
@@ -8922,6 +9894,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd487: begin
         step_at.last = 1'b0;
@@ -8932,6 +9906,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_SECRET, pair: 1'd0};
       end
       11'd488: begin
@@ -8943,6 +9919,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_LOAD_EK, scratch: 1'd1, poly: 2'd0};
       end
       11'd489: begin
@@ -8954,6 +9932,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -8974,6 +9954,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -8994,6 +9976,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -9014,6 +9998,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd493: begin
         step_at.last = 1'b0;
@@ -9024,6 +10010,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd179, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd494: begin
@@ -9035,6 +10023,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -9055,6 +10045,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -9075,6 +10067,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -9095,6 +10089,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -9115,6 +10111,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -9135,6 +10133,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -9155,6 +10155,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -9175,6 +10177,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010010000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd276, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_G,
             keygen: 1'd0,
@@ -9194,6 +10198,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -9217,6 +10223,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd7,
@@ -9237,6 +10245,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100010000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd990, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -9256,6 +10266,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
       11'd506: begin
@@ -9267,6 +10279,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -9290,6 +10304,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd745, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -9310,6 +10326,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -9333,6 +10351,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd990, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -9351,6 +10371,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -9371,6 +10393,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
       11'd512: begin
@@ -9382,6 +10406,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -9405,6 +10431,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd745, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -9425,6 +10453,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -9448,6 +10478,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -9466,6 +10498,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -9486,6 +10520,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd518: begin
@@ -9497,6 +10533,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd519: begin
@@ -9508,6 +10546,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -9531,6 +10571,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -9551,6 +10593,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd305, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -9571,6 +10615,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
       11'd523: begin
@@ -9582,6 +10628,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -9602,6 +10650,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd525: begin
@@ -9613,6 +10663,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -9633,6 +10685,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -9651,6 +10705,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -9671,6 +10727,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd529: begin
@@ -9682,6 +10740,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -9705,6 +10765,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -9735,6 +10797,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -9755,6 +10819,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd0, drain: 1'd0};
       end
       11'd533: begin
@@ -9766,6 +10832,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -9786,6 +10854,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd535: begin
@@ -9797,6 +10867,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -9817,6 +10889,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd537: begin
@@ -9828,6 +10902,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -9848,6 +10924,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -9866,6 +10944,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -9886,6 +10966,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd541: begin
@@ -9897,6 +10979,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -9920,6 +11004,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -9950,6 +11036,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -9970,6 +11058,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -9990,6 +11080,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd0};
       end
       11'd546: begin
@@ -10001,6 +11093,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000010000;
         step_at.mkeccak = '{
             op: MK_CLEAR,
             keygen: 1'd0,
@@ -10019,6 +11113,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -10039,6 +11135,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd1};
       end
       11'd549: begin
@@ -10050,6 +11148,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -10070,6 +11170,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -10090,6 +11192,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -10110,6 +11214,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -10140,6 +11246,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000010;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -10160,6 +11268,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_WRITE,
             part: PART_C,
@@ -10180,6 +11290,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
       11'd556: begin
@@ -10191,6 +11303,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd557: begin
@@ -10202,6 +11316,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_MEMORY;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STORE_K,
             part: PART_C,
@@ -10222,6 +11338,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd559: begin
@@ -10233,6 +11351,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_EK,
@@ -10253,6 +11373,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd561: begin
         step_at.last = 1'b0;
@@ -10263,6 +11385,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_SECRET, pair: 1'd0};
       end
       11'd562: begin
@@ -10274,6 +11398,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_LOAD_EK, scratch: 1'd1, poly: 2'd0};
       end
       11'd563: begin
@@ -10285,6 +11411,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10305,6 +11433,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10325,6 +11455,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10345,6 +11477,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10365,6 +11499,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd568: begin
         step_at.last = 1'b0;
@@ -10375,6 +11511,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd254, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd569: begin
@@ -10386,6 +11524,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10406,6 +11546,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10426,6 +11568,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10446,6 +11590,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10466,6 +11612,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10486,6 +11634,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10506,6 +11656,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10526,6 +11678,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10546,6 +11700,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10566,6 +11722,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -10586,6 +11744,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010010000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd276, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_G,
             keygen: 1'd0,
@@ -10605,6 +11765,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -10628,6 +11790,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd7,
@@ -10648,6 +11812,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100010000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -10667,6 +11833,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd584: begin
@@ -10678,6 +11846,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -10701,6 +11871,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -10721,6 +11893,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -10739,6 +11913,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -10759,6 +11935,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd589: begin
@@ -10770,6 +11948,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -10793,6 +11973,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -10813,6 +11995,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -10831,6 +12015,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -10851,6 +12037,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd594: begin
@@ -10862,6 +12050,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -10885,6 +12075,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd2,
@@ -10905,6 +12097,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -10923,6 +12117,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd2,
@@ -10943,6 +12139,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd599: begin
@@ -10954,6 +12152,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd600: begin
@@ -10965,6 +12165,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -10988,6 +12190,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -11008,6 +12212,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd304, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11028,6 +12234,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
       11'd604: begin
@@ -11039,6 +12247,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11059,6 +12269,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd1};
       end
       11'd606: begin
@@ -11070,6 +12282,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11090,6 +12304,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd608: begin
@@ -11101,6 +12317,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -11121,6 +12339,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -11139,6 +12359,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -11159,6 +12381,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd612: begin
@@ -11170,6 +12394,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -11193,6 +12419,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -11223,6 +12451,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -11243,6 +12473,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd0};
       end
       11'd616: begin
@@ -11254,6 +12486,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11274,6 +12508,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
       11'd618: begin
@@ -11285,6 +12521,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11305,6 +12543,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd620: begin
@@ -11316,6 +12556,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11336,6 +12578,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd622: begin
@@ -11347,6 +12591,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -11367,6 +12613,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -11385,6 +12633,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -11405,6 +12655,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd626: begin
@@ -11416,6 +12668,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -11439,6 +12693,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -11469,6 +12725,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -11489,6 +12747,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd0};
       end
       11'd630: begin
@@ -11500,6 +12760,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11520,6 +12782,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
       11'd632: begin
@@ -11531,6 +12795,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11551,6 +12817,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
       11'd634: begin
@@ -11562,6 +12830,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11582,6 +12852,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd636: begin
@@ -11593,6 +12865,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -11613,6 +12887,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -11631,6 +12907,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -11651,6 +12929,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd640: begin
@@ -11662,6 +12942,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -11685,6 +12967,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -11715,6 +12999,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -11735,6 +13021,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11755,6 +13043,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd0};
       end
       11'd645: begin
@@ -11766,6 +13056,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000010000;
         step_at.mkeccak = '{
             op: MK_CLEAR,
             keygen: 1'd0,
@@ -11784,6 +13076,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11804,6 +13098,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd1};
       end
       11'd648: begin
@@ -11815,6 +13111,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -11835,6 +13133,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd2};
       end
       11'd650: begin
@@ -11846,6 +13146,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -11866,6 +13168,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -11886,6 +13190,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -11906,6 +13212,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -11936,6 +13244,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000010;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -11956,6 +13266,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_WRITE,
             part: PART_C,
@@ -11976,6 +13288,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
       11'd657: begin
@@ -11987,6 +13301,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd658: begin
@@ -11998,6 +13314,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_MEMORY;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STORE_K,
             part: PART_C,
@@ -12018,6 +13336,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd660: begin
@@ -12029,6 +13349,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_LOAD,
             part: PART_EK,
@@ -12049,6 +13371,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd662: begin
         step_at.last = 1'b0;
@@ -12059,6 +13383,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_SECRET, pair: 1'd0};
       end
       11'd663: begin
@@ -12070,6 +13396,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_LOAD_EK, scratch: 1'd1, poly: 2'd0};
       end
       11'd664: begin
@@ -12081,6 +13409,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12101,6 +13431,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12121,6 +13453,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12141,6 +13475,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12161,6 +13497,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12181,6 +13519,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
       end
       11'd670: begin
         step_at.last = 1'b0;
@@ -12191,6 +13531,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd329, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd671: begin
@@ -12202,6 +13544,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12222,6 +13566,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12242,6 +13588,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12262,6 +13610,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12282,6 +13632,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12302,6 +13654,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12322,6 +13676,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12342,6 +13698,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12362,6 +13720,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12382,6 +13742,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12402,6 +13764,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12422,6 +13786,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12442,6 +13808,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -12462,6 +13830,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010010000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd276, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_G,
             keygen: 1'd0,
@@ -12481,6 +13851,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -12504,6 +13876,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd7,
@@ -12524,6 +13898,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100010000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -12543,6 +13919,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd689: begin
@@ -12554,6 +13932,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -12577,6 +13957,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -12597,6 +13979,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -12615,6 +13999,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -12635,6 +14021,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd694: begin
@@ -12646,6 +14034,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -12669,6 +14059,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -12689,6 +14081,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -12707,6 +14101,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -12727,6 +14123,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd699: begin
@@ -12738,6 +14136,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -12761,6 +14161,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd2,
@@ -12781,6 +14183,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -12799,6 +14203,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd2,
@@ -12819,6 +14225,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd704: begin
@@ -12830,6 +14238,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -12853,6 +14263,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd3,
@@ -12873,6 +14285,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -12891,6 +14305,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd3,
@@ -12911,6 +14327,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd709: begin
@@ -12922,6 +14340,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd710: begin
@@ -12933,6 +14353,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -12956,6 +14378,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -12976,6 +14400,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd304, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -12996,6 +14422,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
       11'd714: begin
@@ -13007,6 +14435,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13027,6 +14457,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd1};
       end
       11'd716: begin
@@ -13038,6 +14470,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13058,6 +14492,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd0, buffer: 1'd1, drain: 1'd1};
       end
       11'd718: begin
@@ -13069,6 +14505,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13089,6 +14527,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd720: begin
@@ -13100,6 +14540,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -13120,6 +14562,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -13138,6 +14582,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -13158,6 +14604,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd724: begin
@@ -13169,6 +14617,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -13192,6 +14642,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -13222,6 +14674,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -13242,6 +14696,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd0, drain: 1'd0};
       end
       11'd728: begin
@@ -13253,6 +14709,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13273,6 +14731,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd730: begin
@@ -13284,6 +14744,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13304,6 +14766,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
       11'd732: begin
@@ -13315,6 +14779,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13335,6 +14801,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd734: begin
@@ -13346,6 +14814,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13366,6 +14836,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd736: begin
@@ -13377,6 +14849,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -13397,6 +14871,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -13415,6 +14891,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -13435,6 +14913,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd740: begin
@@ -13446,6 +14926,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -13469,6 +14951,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -13499,6 +14983,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -13519,6 +15005,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd0};
       end
       11'd744: begin
@@ -13530,6 +15018,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13550,6 +15040,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
       11'd746: begin
@@ -13561,6 +15053,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13581,6 +15075,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
       11'd748: begin
@@ -13592,6 +15088,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13612,6 +15110,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
       11'd750: begin
@@ -13623,6 +15123,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13643,6 +15145,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd752: begin
@@ -13654,6 +15158,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -13674,6 +15180,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -13692,6 +15200,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -13712,6 +15222,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd756: begin
@@ -13723,6 +15235,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -13746,6 +15260,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -13776,6 +15292,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -13796,6 +15314,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd3, buffer: 1'd0, drain: 1'd0};
       end
       11'd760: begin
@@ -13807,6 +15327,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13827,6 +15349,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
       11'd762: begin
@@ -13838,6 +15362,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13858,6 +15384,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd3, buffer: 1'd0, drain: 1'd1};
       end
       11'd764: begin
@@ -13869,6 +15397,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13889,6 +15419,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
       11'd766: begin
@@ -13900,6 +15432,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -13920,6 +15454,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd768: begin
@@ -13931,6 +15467,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -13951,6 +15489,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -13969,6 +15509,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -13989,6 +15531,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd772: begin
@@ -14000,6 +15544,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -14023,6 +15569,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -14053,6 +15601,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd6,
@@ -14073,6 +15623,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -14093,6 +15645,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd0};
       end
       11'd777: begin
@@ -14104,6 +15658,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000010000;
         step_at.mkeccak = '{
             op: MK_CLEAR,
             keygen: 1'd0,
@@ -14122,6 +15678,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -14142,6 +15700,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd1};
       end
       11'd780: begin
@@ -14153,6 +15713,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -14173,6 +15735,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd2};
       end
       11'd782: begin
@@ -14184,6 +15748,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -14204,6 +15770,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_READ_T, scratch: 1'd1, poly: 2'd3};
       end
       11'd784: begin
@@ -14215,6 +15783,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_INTT,
             dst: 3'd4,
@@ -14235,6 +15805,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -14255,6 +15827,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -14275,6 +15849,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -14305,6 +15881,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000010;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -14325,6 +15903,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_WRITE,
             part: PART_C,
@@ -14345,6 +15925,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_KEY_OUT, scratch: 1'd0, poly: 2'd0};
       end
       11'd791: begin
@@ -14356,6 +15938,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
       end
       11'd792: begin
@@ -14367,6 +15951,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_MEMORY;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STORE_K,
             part: PART_C,
@@ -14387,6 +15973,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
       11'd794: begin
@@ -14398,6 +15986,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd795: begin
@@ -14409,6 +15999,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_SECRET, pair: 1'd1};
       end
       11'd796: begin
@@ -14420,6 +16012,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd278, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_G,
             keygen: 1'd1,
@@ -14438,6 +16032,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd990, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -14456,6 +16052,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100100001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd6, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -14478,6 +16076,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
       11'd800: begin
@@ -14489,6 +16089,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -14512,6 +16114,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd745, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -14532,6 +16136,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -14555,6 +16161,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -14575,6 +16183,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd990, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -14593,6 +16203,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -14614,6 +16226,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -14637,6 +16251,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
       11'd808: begin
@@ -14648,6 +16264,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -14671,6 +16289,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd745, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -14691,6 +16311,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -14714,6 +16336,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -14734,6 +16358,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd990, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -14752,6 +16378,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -14773,6 +16401,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -14797,6 +16427,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
       11'd816: begin
@@ -14808,6 +16440,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -14831,6 +16465,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -14851,6 +16487,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd819: begin
@@ -14862,6 +16500,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd745, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -14882,6 +16522,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd485, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -14902,6 +16544,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd822: begin
@@ -14913,6 +16557,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -14936,6 +16582,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd5,
@@ -14956,6 +16604,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd990, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -14974,6 +16624,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -14994,6 +16646,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd759, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd1};
       end
       11'd827: begin
@@ -15005,6 +16659,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -15028,6 +16684,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -15059,6 +16717,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd745, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -15079,6 +16739,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd831: begin
@@ -15090,6 +16752,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd483, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -15110,6 +16774,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd833: begin
@@ -15121,6 +16787,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -15141,6 +16809,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd835: begin
@@ -15152,6 +16822,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -15175,6 +16847,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000010000;
         step_at.mkeccak = '{
             op: MK_CLEAR,
             keygen: 1'd0,
@@ -15193,6 +16867,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd5,
@@ -15213,6 +16889,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -15233,6 +16911,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -15264,6 +16944,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000010;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -15284,6 +16966,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd179, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd842: begin
@@ -15295,6 +16979,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -15315,6 +17001,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -15335,6 +17023,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -15355,6 +17045,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -15375,6 +17067,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -15395,6 +17089,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -15415,6 +17111,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -15435,6 +17133,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_FILL_HEK, scratch: 1'd0, poly: 2'd0};
       end
       11'd850: begin
@@ -15446,6 +17146,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_WRITE,
             part: PART_EK,
@@ -15466,6 +17168,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_FILL_Z, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -15490,6 +17194,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end
@@ -15502,6 +17208,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
       11'd854: begin
@@ -15513,6 +17221,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd855: begin
@@ -15524,6 +17234,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_SECRET, pair: 1'd1};
       end
       11'd856: begin
@@ -15535,6 +17247,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd278, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_G,
             keygen: 1'd1,
@@ -15553,6 +17267,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -15571,6 +17287,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100100001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd6, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -15593,6 +17311,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd860: begin
@@ -15604,6 +17324,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -15627,6 +17349,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -15647,6 +17371,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -15667,6 +17393,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -15685,6 +17413,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -15706,6 +17436,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -15729,6 +17461,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd867: begin
@@ -15740,6 +17474,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -15763,6 +17499,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -15783,6 +17521,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -15803,6 +17543,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -15821,6 +17563,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -15842,6 +17586,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -15865,6 +17611,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd874: begin
@@ -15876,6 +17624,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -15899,6 +17649,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd2,
@@ -15919,6 +17671,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd2,
@@ -15939,6 +17693,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -15957,6 +17713,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -15978,6 +17736,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -16002,6 +17762,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd881: begin
@@ -16013,6 +17775,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -16036,6 +17800,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -16056,6 +17822,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd884: begin
@@ -16067,6 +17835,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -16087,6 +17857,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -16107,6 +17879,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
       11'd887: begin
@@ -16118,6 +17892,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -16138,6 +17914,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd889: begin
@@ -16149,6 +17927,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd5,
@@ -16169,6 +17949,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -16187,6 +17969,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -16207,6 +17991,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd893: begin
@@ -16218,6 +18004,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -16241,6 +18029,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -16272,6 +18062,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -16292,6 +18084,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd897: begin
@@ -16303,6 +18097,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -16323,6 +18119,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd0, drain: 1'd1};
       end
       11'd899: begin
@@ -16334,6 +18132,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -16354,6 +18154,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd1, drain: 1'd1};
       end
       11'd901: begin
@@ -16365,6 +18167,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -16385,6 +18189,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd903: begin
@@ -16396,6 +18202,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd5,
@@ -16416,6 +18224,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -16434,6 +18244,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -16454,6 +18266,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd907: begin
@@ -16465,6 +18279,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -16488,6 +18304,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -16519,6 +18337,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -16539,6 +18359,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd911: begin
@@ -16550,6 +18372,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -16570,6 +18394,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd913: begin
@@ -16581,6 +18407,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000010000;
         step_at.mkeccak = '{
             op: MK_CLEAR,
             keygen: 1'd0,
@@ -16599,6 +18427,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -16619,6 +18449,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
       11'd916: begin
@@ -16630,6 +18462,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -16650,6 +18484,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd918: begin
@@ -16661,6 +18497,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd5,
@@ -16681,6 +18519,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -16701,6 +18541,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -16732,6 +18574,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000010;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -16752,6 +18596,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd254, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd923: begin
@@ -16763,6 +18609,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -16783,6 +18631,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -16803,6 +18653,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -16823,6 +18675,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -16843,6 +18697,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -16863,6 +18719,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -16883,6 +18741,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -16903,6 +18763,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -16923,6 +18785,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -16943,6 +18807,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -16963,6 +18829,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_FILL_HEK, scratch: 1'd0, poly: 2'd0};
       end
       11'd934: begin
@@ -16974,6 +18842,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_WRITE,
             part: PART_EK,
@@ -16994,6 +18864,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_FILL_Z, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -17018,6 +18890,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end
@@ -17030,6 +18904,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd1, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_OPEN, scratch: 1'd0, poly: 2'd0};
       end
       11'd938: begin
@@ -17041,6 +18917,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_RESEED, pair: 1'd0};
       end
       11'd939: begin
@@ -17052,6 +18930,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b001000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_SECRET, pair: 1'd1};
       end
       11'd940: begin
@@ -17063,6 +18943,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd278, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_G,
             keygen: 1'd1,
@@ -17081,6 +18963,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -17099,6 +18983,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100100001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd6, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -17121,6 +19007,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd944: begin
@@ -17132,6 +19020,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -17155,6 +19045,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd0,
@@ -17175,6 +19067,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd0,
@@ -17195,6 +19089,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -17213,6 +19109,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -17234,6 +19132,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -17257,6 +19157,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd951: begin
@@ -17268,6 +19170,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -17291,6 +19195,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd1,
@@ -17311,6 +19217,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd1,
@@ -17331,6 +19239,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -17349,6 +19259,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -17370,6 +19282,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -17393,6 +19307,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd958: begin
@@ -17404,6 +19320,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -17427,6 +19345,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd2,
@@ -17447,6 +19367,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd2,
@@ -17467,6 +19389,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -17485,6 +19409,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -17506,6 +19432,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b0,
@@ -17529,6 +19457,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd965: begin
@@ -17540,6 +19470,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -17563,6 +19495,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd3,
@@ -17583,6 +19517,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd3,
@@ -17603,6 +19539,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -17621,6 +19559,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_STORE,
             dst: 3'd0,
@@ -17642,6 +19582,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -17666,6 +19608,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd972: begin
@@ -17677,6 +19621,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -17700,6 +19646,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -17720,6 +19668,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd975: begin
@@ -17731,6 +19681,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -17751,6 +19703,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -17771,6 +19725,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
       11'd978: begin
@@ -17782,6 +19738,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -17802,6 +19760,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd0, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
       11'd980: begin
@@ -17813,6 +19773,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -17833,6 +19795,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd982: begin
@@ -17844,6 +19808,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd5,
@@ -17864,6 +19830,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -17882,6 +19850,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -17902,6 +19872,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd986: begin
@@ -17913,6 +19885,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -17936,6 +19910,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -17967,6 +19943,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -17987,6 +19965,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd990: begin
@@ -17998,6 +19978,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18018,6 +20000,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd992: begin
@@ -18029,6 +20013,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18049,6 +20035,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
       11'd994: begin
@@ -18060,6 +20048,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18080,6 +20070,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd1, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
       11'd996: begin
@@ -18091,6 +20083,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18111,6 +20105,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd998: begin
@@ -18122,6 +20118,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd5,
@@ -18142,6 +20140,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -18160,6 +20160,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -18180,6 +20182,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd1002: begin
@@ -18191,6 +20195,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -18214,6 +20220,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -18245,6 +20253,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -18265,6 +20275,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd1006: begin
@@ -18276,6 +20288,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18296,6 +20310,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd1008: begin
@@ -18307,6 +20323,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18327,6 +20345,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
       11'd1010: begin
@@ -18338,6 +20358,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18358,6 +20380,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd2, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
       11'd1012: begin
@@ -18369,6 +20393,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18389,6 +20415,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd1014: begin
@@ -18400,6 +20428,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd5,
@@ -18420,6 +20450,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd765, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000010000;
+        step_at.check_issue = 9'b000000000;
         step_at.mkeccak = '{
             op: MK_PRF,
             keygen: 1'd0,
@@ -18438,6 +20470,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -18458,6 +20492,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b010000000;
         step_at.enable = {13'd0, 13'd535, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b010000000;
+        step_at.check_issue = 9'b000000000;
         step_at.cbd = '{op: CBD_SAMPLE, eta3: 1'd0};
       end
       11'd1018: begin
@@ -18469,6 +20505,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.window[0] = '{
             load: 1'b1,
             alternate: 1'b1,
@@ -18492,6 +20530,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -18523,6 +20563,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd521, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_LOAD,
             dst: 3'd5,
@@ -18543,6 +20585,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd1022: begin
@@ -18554,6 +20598,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18574,6 +20620,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd1, buffer: 1'd1, drain: 1'd1};
       end
       11'd1024: begin
@@ -18585,6 +20633,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000010000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000010000;
         step_at.mkeccak = '{
             op: MK_CLEAR,
             keygen: 1'd0,
@@ -18603,6 +20653,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18623,6 +20675,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd2, buffer: 1'd0, drain: 1'd1};
       end
       11'd1027: begin
@@ -18634,6 +20688,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18654,6 +20710,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd263, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_SAMPLE, row: 2'd3, column: 2'd3, buffer: 1'd1, drain: 1'd1};
       end
       11'd1029: begin
@@ -18665,6 +20723,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd273, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_MUL,
             dst: 3'd4,
@@ -18685,6 +20745,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd259, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_DRAIN, row: 2'd0, column: 2'd0, buffer: 1'd1, drain: 1'd0};
       end
       11'd1031: begin
@@ -18696,6 +20758,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd460, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_NTT,
             dst: 3'd5,
@@ -18716,6 +20780,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd69, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.poly = '{
             op: POLY_ADD,
             dst: 3'd4,
@@ -18736,6 +20802,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000011;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd263, 13'd0};
+        step_at.check_end = 9'b000000010;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_PACK,
             part: PART_C,
@@ -18767,6 +20835,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000010;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd66, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000010;
         step_at.poly = '{
             op: POLY_CLEAR,
             dst: 3'd0,
@@ -18787,6 +20857,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000100000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd329, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000100000;
+        step_at.check_issue = 9'b000000000;
         step_at.xof = '{op: XOF_HASH, row: 2'd0, column: 2'd0, buffer: 1'd0, drain: 1'd0};
       end
       11'd1036: begin
@@ -18798,6 +20870,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -18818,6 +20892,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -18838,6 +20914,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -18858,6 +20936,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -18878,6 +20958,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -18898,6 +20980,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -18918,6 +21002,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -18938,6 +21024,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -18958,6 +21046,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -18978,6 +21068,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -18998,6 +21090,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -19018,6 +21112,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -19038,6 +21134,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_STREAM,
             part: PART_C,
@@ -19058,6 +21156,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_FILL_HEK, scratch: 1'd0, poly: 2'd0};
       end
       11'd1050: begin
@@ -19069,6 +21169,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b000000001;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.dma = '{
             op: DMA_WRITE,
             part: PART_EK,
@@ -19089,6 +21191,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b100000000;
         step_at.enable = {13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.keyslot = '{op: KS_FILL_Z, scratch: 1'd0, poly: 2'd0};
         step_at.window[0] = '{
             load: 1'b1,
@@ -19113,6 +21217,8 @@ package dhk_seq_rom_pkg;
         step_at.cond = COND_ALWAYS;
         step_at.issue = 9'b101000000;
         step_at.enable = {13'd1, 13'd0, 13'd2, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0, 13'd0};
+        step_at.check_end = 9'b000000000;
+        step_at.check_issue = 9'b000000000;
         step_at.rng = '{op: RNG_CLEAR, pair: 1'd0};
         step_at.keyslot = '{op: KS_COMMIT, scratch: 1'd0, poly: 2'd0};
       end

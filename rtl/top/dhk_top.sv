@@ -191,6 +191,8 @@ module dhk_top
   logic rng_es_failure;
   logic rng_underflow;
   logic cbd_busy;
+  logic pams_busy;
+  logic decode_busy;
   logic cbd_done;
   logic ks_load_done;
   logic ks_key_done;
@@ -494,6 +496,12 @@ module dhk_top
       .i_ks_busy         (ks_busy),
       .i_dma_busy        (dma_busy),
       .i_unit_fault      (unit_fault),
+      .i_poly_busy       (poly_busy),
+      .i_pams_busy       (pams_busy),
+      .i_decode_busy     (decode_busy),
+      .i_mk_busy         (mk_busy),
+      .i_xof_busy        (xof_busy),
+      .i_cbd_busy        (cbd_busy),
       .i_mk_rand_req     (mk_rand_req),
       .o_rand_alloc      (rand_alloc)
   );
@@ -931,6 +939,7 @@ module dhk_top
       .i_clk       (clk_decode),
       .i_rst_n     (i_rst_n),
       .o_fault     (decode_fault),
+      .o_busy      (decode_busy),
       .i_cmd_valid (decode_cmd_valid),
       .i_cmd       (decode_cmd),
       .i_coef_valid(decode_coef_valid),
@@ -973,6 +982,7 @@ module dhk_top
       .i_clk       (clk_pams),
       .i_rst_n     (i_rst_n),
       .o_fault     (pams_fault),
+      .o_busy      (pams_busy),
       .i_cmd_valid (pams_cmd_valid),
       .i_cmd       (pams_cmd),
       .i_coef_valid(pams_coef_valid),
@@ -994,8 +1004,8 @@ module dhk_top
   logic unused_outputs;
   logic [SHARES-1:0] unused_shares;
 
-  assign unused_outputs = ^{ctrl_soft_reset, sweep_busy, poly_busy, mk_busy, xof_busy,
-                            xof_done, rng_busy, cbd_busy, cbd_done,
+  assign unused_outputs = ^{ctrl_soft_reset, sweep_busy,
+                            xof_done, rng_busy, cbd_done,
                             ks_zeroize_busy, ks_sweep_done,
                             rng_seed_valid, message_valid, decode_bit_valid,
                             dma_coef[COEF_W-1:$bits(

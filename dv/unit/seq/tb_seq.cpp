@@ -130,6 +130,29 @@ long cbd_extraction(bool eta3, long k) { return 1 + 2 * k + (eta3 && k >= CBD_SP
 // Cycles from a CBD command to its o_done, where the next one may go out
 long cbd_busy(bool eta3) { return cbd_extraction(eta3, 255) + CBD_DONE; }
 
+// Enables of the clear commands, printed by the microcode generator from the unit packages
+std::map<std::string, long> load_clear_enables() {
+  std::string file = __FILE__;
+  std::string root = file.substr(0, file.rfind("dv/unit/seq/"));
+  std::string command = "python3 " + root + "rtl/seq/dhk_seq_rom_gen.py --clear-enables";
+  std::map<std::string, long> enables;
+  FILE* pipe = popen(command.c_str(), "r");
+  if (pipe) {
+    char unit[32];
+    long cycles;
+    while (std::fscanf(pipe, "%31s %ld", unit, &cycles) == 2) enables[unit] = cycles;
+    if (pclose(pipe) != 0) enables.clear();
+  }
+  return enables;
+}
+
+const std::map<std::string, long> CLEAR_ENABLES = load_clear_enables();
+
+long clear_enable(int unit) {
+  auto it = CLEAR_ENABLES.find(UNIT_NAMES[unit]);
+  return it == CLEAR_ENABLES.end() ? -1 : it->second;
+}
+
 // Figures the sequencer requires of dhk_decode and dhk_pams
 
 // dhk_decode gives m' 35 cycles after its last coefficient, dhk_pams runs each lane
@@ -592,6 +615,26 @@ struct Issue {
   long done = -1;  // cycle of the unit's done for commands that end on one
 };
 
+// Enable of a command of a unit that runs on its own schedule, from the unit documents
+long scheduled_enable(const Issue& issue, const ParamSet& p, int opcode);
+
+// o_busy of those units rises the cycle after a command and falls by the end of its enable:
+// in the o_done cycle for dhk_mkeccak, dhk_xof and dhk_cbd, in the cycle after the last
+// enabled one for the others. A late command stays busy for the extra cycles given.
+struct Lateness {
+  int unit = -1;
+  int nth = -1;  // the unit's command of the job that runs late, counted from 0
+  long extra = 0;
+};
+
+// A command that a unit drops (no done, o_fault the cycle after), or one that never ends
+struct Drop {
+  int unit = -1;
+  const char* prefix = "";
+  int nth = -1;
+  bool stuck = false;  // taken, but runs without end
+};
+
 struct Injection {
   int status = ST_OK;  // error to raise
   int at_issue = -1;  // on the done of the DMA command with this issue index, -2 STORE_K, -3 WRITE
@@ -629,6 +672,12 @@ class Bench {
     // the sequencer must not wait for
     t.i_dma_busy = cycle_ < dma_busy_until_ || (!t.o_sweep_busy && (dma_noise_(noise_rng_) & 1));
     t.i_unit_fault = unit_fault_at_ >= 0 && cycle_ >= unit_fault_at_ && cycle_ < unit_fault_at_ + unit_fault_len_;
+    t.i_poly_busy = unit_busy(POLY);
+    t.i_pams_busy = unit_busy(PAMS);
+    t.i_decode_busy = unit_busy(DECODE);
+    t.i_mk_busy = unit_busy(MKECCAK);
+    t.i_xof_busy = unit_busy(XOF);
+    t.i_cbd_busy = unit_busy(CBD);
     t.i_mk_rand_req = mk_rand_(rng_) & 1;
     // dhk_host drops its request in the cycle after the done
     if (!ctrl_done_.empty() && ctrl_done_.back() == cycle_ - 1) t.i_ctrl_valid = 0;
@@ -673,6 +722,14 @@ class Bench {
 
   static bool at(const std::map<long, int>& events, long cycle) { return events.count(cycle) != 0; }
 
+  bool unit_busy(int unit) const {
+    for (auto& span : busy_spans_[unit]) {
+      if (cycle_ >= span.first && cycle_ < span.second) return true;
+    }
+    return false;
+  }
+  std::vector<std::pair<long, long>> busy_spans_[UNITS];
+
   // Job fields in the layout of job_t
   void set_job(const Job& job) {
     VlWide<4>& w = top_->i_job;
@@ -708,6 +765,12 @@ class Bench {
   long unit_fault_at_ = -1;
   long unit_fault_len_ = 1;  // a gated unit holds its o_fault
   Injection inject_;
+  Lateness late_;
+  Drop drops_[2];
+  bool rng_stalled_ = false;  // a draw that only the abort ends
+  size_t stalled_issue_ = 0;
+  int pset_ = 0;
+  int unit_commands_[UNITS] = {};
   long memory_latency_ = 100;
   long reseed_latency_ = 60;
   long secret_latency_ = 30;
@@ -847,6 +910,11 @@ class Bench {
     if (t.o_ks_stop) ks_stop_.push_back(now);
     if (t.o_sweep_done) sweep_done_.push_back(now);
     if (t.o_fault) fault_.push_back(now);
+    if (t.o_rng_abort && rng_stalled_) {
+      rng_done_[now + 1] = 1;
+      rng_stalled_ = false;
+      if (stalled_issue_ < issues_.size()) issues_[stalled_issue_].done = now + 1;
+    }
     if (t.o_sweep_busy) {
       ++sweep_busy_cycles_;
       if (!(t.o_unit_en >> KEYSLOT & 1)) ks_en_in_sweep_ = false;
@@ -859,6 +927,33 @@ class Bench {
   void react(Issue& issue) {
     const std::string& s = issue.text;
     long now = issue.cycle;
+    int nth = unit_commands_[issue.unit]++;
+    bool clear = s.rfind("CLEAR", 0) == 0;
+    if (issue.unit == POLY || issue.unit == PAMS || issue.unit == DECODE || issue.unit == MKECCAK ||
+        issue.unit == XOF || issue.unit == CBD) {
+      auto& spans = busy_spans_[issue.unit];
+      while (!spans.empty() && spans.front().second < now - 2) spans.erase(spans.begin());
+      if (clear) {
+        for (auto& span : spans) span.second = std::min(span.second, now + 1);
+      } else {
+        long length = scheduled_enable(issue, PSETS[pset_], opcode_);
+        bool done_cycle = issue.unit == MKECCAK || issue.unit == XOF || issue.unit == CBD;
+        long until = now + length - (done_cycle ? 1 : 0);
+        if (issue.unit == late_.unit && nth == late_.nth) until += late_.extra;
+        spans.push_back({now + 1, until});
+      }
+    }
+    for (int d = 0; d < 2; ++d) {
+      const Drop& drop = drops_[d];
+      if (issue.unit != drop.unit || s.rfind(drop.prefix, 0) != 0 || drop_count_[d]++ != drop.nth) continue;
+      if (!drop.stuck) unit_fault_at_ = now + 1;
+      // dhk_rng drops a reseed only while an earlier draw runs, which the abort ends
+      if (issue.unit == RNG) {
+        rng_stalled_ = true;
+        stalled_issue_ = issues_.size();
+      }
+      return;
+    }
     if (issue.unit == DMA) {
       int index = dma_index_++;
       long done;
@@ -881,6 +976,12 @@ class Bench {
           it = it->first > now ? dma_done_.erase(it) : std::next(it);
         }
         done = now + 5;
+        // A command cut by the abort holds the DMA enable up to the abort's done
+        for (Issue& earlier : issues_) {
+          if (earlier.unit == DMA && (earlier.done > done || earlier.done < 0)) {
+            earlier.done = done;
+          }
+        }
       } else {
         done = now + memory_latency_ + 2 * index % 7;
       }
@@ -929,6 +1030,7 @@ class Bench {
   std::uniform_int_distribution<int> dma_noise_{0, 1};
   long cycle_ = 0;
   int dma_index_ = 0;
+  int drop_count_[2] = {};
   bool import_open_ = false;
   bool ek_open_ = false;
 
@@ -947,6 +1049,9 @@ class Bench {
     fault_.clear();
     hold_cycles_ = 0;
     dma_index_ = 0;
+    drop_count_[0] = 0;
+    drop_count_[1] = 0;
+    for (int& count : unit_commands_) count = 0;
   }
   long enables_base_ = 0;
   int opcode_ = 0;
@@ -967,22 +1072,22 @@ long enable_length(const Issue& issue) {
         return stream == 6 ? POLY_LOAD_SPLIT : stream == 5 ? POLY_LOAD_HALF : POLY_LOAD;
       }
       if (starts("STORE")) return POLY_STORE;
-      if (starts("CLEAR")) return 66;
+      if (starts("CLEAR")) return clear_enable(POLY);
       return POLY_LANES;
     case MKECCAK:
-      if (starts("CLEAR")) return 2;
+      if (starts("CLEAR")) return clear_enable(MKECCAK);
       return -1;
     case PAMS:
       if (starts("BEGIN") || starts("WIDTH")) return PAMS_ROW;
       if (starts("SELECT")) return PAMS_SELECT;
-      return 2;
+      return clear_enable(PAMS);
     case DECODE:
-      return starts("START") ? DECODE_CYCLES : 2;
+      return starts("START") ? DECODE_CYCLES : clear_enable(DECODE);
     case CBD:
-      if (starts("CLEAR")) return 2;
+      if (starts("CLEAR")) return clear_enable(CBD);
       return cbd_busy(s.find("eta3=1") != std::string::npos) + 1;
     case RNG:
-      return starts("CLEAR") ? 2 : 0;
+      return starts("CLEAR") ? clear_enable(RNG) : 0;
     case KEYSLOT:
       if (starts("READ_S")) return 260;
       if (starts("READ_T")) return 258;
@@ -1007,6 +1112,18 @@ long mk_latency(const std::string& s, const ParamSet& p) {
   return 0;
 }
 
+long scheduled_enable(const Issue& issue, const ParamSet& p, int opcode) {
+  if (issue.unit == MKECCAK && issue.text != "CLEAR") return mk_latency(issue.text, p) + 1;
+  if (issue.unit == XOF) {
+    if (issue.text == "HASH") return hash_latency(p) + 1;
+    // rho comes from the keyslot in pairs of words, or from the G register in key generation
+    if (issue.text == "RHO") return opcode == OP_KEYGEN ? 6 : 9;
+    if (issue.text == "CLEAR") return clear_enable(XOF);
+    return issue.text.rfind("SAMPLE", 0) == 0 ? 263 : 259;
+  }
+  return enable_length(issue);
+}
+
 
 
 // A keyslot read stays enabled until its last beat has left, one cycle past the store's
@@ -1028,15 +1145,7 @@ void check_enables(Bench& b, const ParamSet& p, const char* name) {
   };
   std::map<int, long> open_until;  // keyslot commands that end on a done
   for (const Issue& issue : b.issues_) {
-    long length = issue.unit == KEYSLOT ? keyslot_enable(issue) : enable_length(issue);
-    if (issue.unit == MKECCAK && length < 0) length = mk_latency(issue.text, p) + 1;
-    if (issue.unit == XOF) {
-      if (issue.text == "HASH") length = hash_latency(p) + 1;
-      // rho comes from the keyslot in pairs of words, or from the G register in key generation
-      else if (issue.text == "RHO") length = b.opcode_ == OP_KEYGEN ? 6 : 9;
-      else if (issue.text == "CLEAR") length = 2;
-      else length = issue.text.rfind("SAMPLE", 0) == 0 ? 263 : 259;
-    }
+    long length = issue.unit == KEYSLOT ? keyslot_enable(issue) : scheduled_enable(issue, p, b.opcode_);
     if (issue.unit == DMA) {
       mark(issue.unit, issue.cycle, issue.done);
     } else if (issue.unit == RNG && length == 0) {
@@ -1373,6 +1482,7 @@ Job make_job(int opcode, int pset, int slot, int policy, uint16_t tag) {
 long run_job(Bench& b, const Job& job, long limit = 40000, std::function<void(long)> each = nullptr) {
   b.clear_records();
   b.opcode_ = job.opcode;
+  b.pset_ = job.pset;
   b.set_job(job);
   b.top().i_job_valid = 1;
   long accept = -1;
@@ -1511,6 +1621,7 @@ void normal_jobs(Bench& b) {
                  b.job_status_.empty() ? -1 : b.job_status_[0]);
         TB_CHECK(b.rand_mismatch_ == 0, "%s: mkeccak allocation does not follow its request", name.c_str());
         TB_CHECK(b.ks_stop_.empty(), "%s: keyslot stop in a job that ran to its end", name.c_str());
+        TB_CHECK(b.fault_.empty(), "%s: %zu fault pulses in a job on schedule", name.c_str(), b.fault_.size());
         // Runs 0 and 2 use the memory policy and must take the same time
         long length = b.job_done_.empty() ? -1 : b.job_done_[0] - accept;
         if (run == 0) first_length = length;
@@ -1884,9 +1995,145 @@ void stretch_stops(Bench& b) {
 
 }  // namespace
 
+// Issue of the nth command of a unit, or null
+const Issue* nth_issue(const Bench& b, int unit, int nth) {
+  int seen = 0;
+  for (const Issue& issue : b.issues_) {
+    if (issue.unit == unit && seen++ == nth) return &issue;
+  }
+  return nullptr;
+}
+
+// Commands of a unit in the listing, and the index of its last one other than a clear
+int last_work(const Listing& l, int unit) {
+  int count = 0, last = -1;
+  for (const Segment& s : l.segments) {
+    std::vector<Command> commands = s.commands;
+    std::stable_sort(commands.begin(), commands.end(),
+                     [](const Command& a, const Command& c) { return a.offset < c.offset; });
+    for (const Command& c : commands) {
+      if (c.unit != unit) continue;
+      if (c.text.rfind("CLEAR", 0) != 0) last = count;
+      ++count;
+    }
+  }
+  return last;
+}
+
+// Index of the DMA ABORT that opens the clear program after a fault, or the end
+size_t clear_start(const Bench& b, long fault) {
+  for (size_t i = 0; i < b.issues_.size(); ++i) {
+    if (b.issues_[i].cycle >= fault && b.issues_[i].unit == DMA && b.issues_[i].text == "ABORT") return i;
+  }
+  return b.issues_.size();
+}
+
+bool output_issued(const Bench& b, long from) {
+  for (const Issue& issue : b.issues_) {
+    if (issue.cycle < from) continue;
+    const std::string& t = issue.text;
+    if ((issue.unit == KEYSLOT && (t.rfind("KEY_OUT", 0) == 0 || t.rfind("COMMIT", 0) == 0)) ||
+        (issue.unit == DMA && (t.rfind("WRITE", 0) == 0 || t.rfind("STORE_K", 0) == 0))) {
+      return true;
+    }
+  }
+  return false;
+}
+
+// LATE UNITS
+// A unit still busy when its enable runs out, or when a clear follows its last command,
+// raises the internal fault in that job, before K, c, ek or the commit, and the job stops.
+void late_units(Bench& b) {
+  struct LateCase {
+    int opcode, pset, unit;
+    long extra;
+    const char* what;
+  };
+  const LateCase cases[] = {
+      {OP_DECAPS, 1, CBD, 32, "e2 sampler 16 coefficients behind"},
+      {OP_ENCAPS, 0, CBD, 32, "e2 sampler 16 coefficients behind"},
+      {OP_KEYGEN, 2, CBD, 32, "last e sampler behind"},
+      {OP_DECAPS, 0, POLY, 1, "last poly store one cycle long"},
+      {OP_ENCAPS, 2, MKECCAK, 1, "last PRF one cycle long"},
+      {OP_IMPORT, 1, XOF, 24, "hash of ek one permutation long"},
+      {OP_KEYGEN, 0, XOF, 2, "hash of ek two cycles long"},
+      {OP_DECAPS, 2, PAMS, 1, "selection one cycle long"},
+      {OP_DECAPS, 1, DECODE, 1, "message one cycle long"},
+  };
+  for (const LateCase& c : cases) {
+    Job job = make_job(c.opcode, c.pset, 1, 0, 0x4C00);
+    Listing listing = listing_of(job);
+    std::string name = fmt("%s-%d %s", op_name(c.opcode), c.pset, c.what);
+    b.late_ = Lateness{c.unit, last_work(listing, c.unit), c.extra};
+    long accept = run_job(b, job);
+    b.late_ = Lateness{};
+    const Issue* late = nth_issue(b, c.unit, last_work(listing, c.unit));
+    TB_CHECK(late != nullptr, "%s: late command not issued", name.c_str());
+    if (!late) continue;
+    // A clear right after the command checks it at its issue, otherwise the enable's end does
+    long expected = late->cycle + scheduled_enable(*late, PSETS[c.pset], c.opcode) + 1;
+    for (const Issue& issue : b.issues_) {
+      if (issue.unit == c.unit && issue.cycle > late->cycle && issue.text.rfind("CLEAR", 0) == 0 &&
+          issue.cycle < expected) {
+        expected = issue.cycle + 1;
+        break;
+      }
+    }
+    TB_CHECK(b.fault_.size() == 1 && b.fault_[0] == expected, "%s: %zu fault pulses, first at %ld, expected %ld",
+             name.c_str(), b.fault_.size(), b.fault_.empty() ? -1L : b.fault_[0], expected);
+    TB_CHECK(!output_issued(b, accept), "%s: an output command was issued after the fault", name.c_str());
+    // The job runs to its next barrier, where waits end at once, and then clears
+    check_clear(b, clear_start(b, expected), c.opcode == OP_IMPORT || c.opcode == OP_KEYGEN, name.c_str());
+    TB_CHECK(b.job_status_.size() == 1 && b.job_status_[0] == ST_ABORTED, "%s: status %d", name.c_str(),
+             b.job_status_.empty() ? -1 : b.job_status_[0]);
+  }
+}
+
+// WAITS AFTER A FAULT
+// A unit that dropped its command never reports its done. The job must still reach the
+// clear program, whose DMA ABORT also ends a PACK left running by a lost beat.
+void fault_waits(Bench& b) {
+  struct WaitCase {
+    int opcode, pset;
+    Drop first, second;
+    const char* what;
+  };
+  const WaitCase cases[] = {
+      {OP_ENCAPS, 1, {DMA, "PACK", 3, true}, {DMA, "WRITE", 0, false}, "c write dropped behind a PACK"},
+      {OP_IMPORT, 0, {RNG, "RESEED", 0, false}, {}, "reseed dropped"},
+      {OP_KEYGEN, 2, {KEYSLOT, "FILL_Z", 0, false}, {}, "z fill dropped"},
+  };
+  for (const WaitCase& c : cases) {
+    Job job = make_job(c.opcode, c.pset, 2, 0, 0x4D00);
+    std::string name = fmt("%s-%d %s", op_name(c.opcode), c.pset, c.what);
+    b.drops_[0] = c.first;
+    b.drops_[1] = c.second;
+    long accept = run_job(b, job, 40000);
+    b.drops_[0] = Drop{};
+    b.drops_[1] = Drop{};
+    b.rng_stalled_ = false;
+    long fault = b.unit_fault_at_;
+    b.unit_fault_at_ = -1;
+    TB_CHECK(b.fault_.size() == 1 && fault >= 0 && b.fault_[0] == fault + 1, "%s: %zu fault pulses",
+             name.c_str(), b.fault_.size());
+    // The clear program of IMPORT and KEYGEN waits for the zeroize of the target
+    TB_CHECK(b.job_done_.size() == 1 && b.job_done_[0] < fault + 600,
+             "%s: job not completed within 600 cycles of the fault", name.c_str());
+    TB_CHECK(!output_issued(b, fault), "%s: an output command was issued after the fault", name.c_str());
+    size_t matched = 0;
+    check_listing(b, listing_of(job), accept + 2, name.c_str(), &matched, true);
+    TB_CHECK(matched == clear_start(b, fault), "%s: commands between the listing and the clear program", name.c_str());
+    check_clear(b, matched, c.opcode == OP_IMPORT || c.opcode == OP_KEYGEN, name.c_str());
+    check_enables(b, PSETS[c.pset], name.c_str());
+  }
+}
+
 int main(int argc, char** argv) {
   uint64_t seed = tb::seed_from_args(argc, argv, 1);
   Verilated::commandArgs(argc, argv);
+  TB_CHECK(CLEAR_ENABLES.size() == 7, "clear enables: %zu units from the microcode generator",
+           CLEAR_ENABLES.size());
+  if (CLEAR_ENABLES.size() != 7) return tb::finish("seq", tb_checks);
   Bench b(seed);
   run_sweep(b);
   idle_faults(b);
@@ -1896,6 +2143,8 @@ int main(int argc, char** argv) {
   lane_window_stops(b);
   residue_window_stops(b);
   stretch_stops(b);
+  late_units(b);
+  fault_waits(b);
 
   // A flag left set by an earlier job is not a new error
   b.rng_error_at_ = b.cycle();
