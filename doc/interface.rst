@@ -897,7 +897,8 @@ Output commit
   been taken or withdrawn.
 * A job that fails before its K burst writes no K.
 * An abort, a soft reset or FATAL takes effect in a cycle T: the cycle its
-  CTRL write is accepted, or the cycle of the FATAL event. A K burst whose
+  CTRL write is accepted, or the cycle of the FATAL event (see `FATAL`_ for
+  an internal fault). A K burst whose
   ``o_axi_awvalid`` was first asserted in cycle T or earlier completes, because
   AXI does not let a valid address be withdrawn. A K burst whose
   ``o_axi_awvalid`` was not asserted by cycle T never asserts it, so that K is
@@ -1007,19 +1008,19 @@ listing.
 ===========  =====  =========
 Program      Fixed  With L
 ===========  =====  =========
-ZEROIZE      390    -
-IMPORT-512   721    1,002 + L
-IMPORT-768   721    1,262 + L
-IMPORT-1024  790    1,522 + L
+ZEROIZE      778    -
+IMPORT-512   781    1,034 + L
+IMPORT-768   781    1,294 + L
+IMPORT-1024  822    1,554 + L
 DECAPS-512   1,779  133 + L
 DECAPS-768   2,839  153 + L
 DECAPS-1024  3,471  183 + L
 ENCAPS-512   1,136  137 + L
 ENCAPS-768   1,410  159 + L
 ENCAPS-1024  1,683  187 + L
-KEYGEN-512   1,503  460 + L
-KEYGEN-768   1,501  484 + L
-KEYGEN-1024  1,774  508 + L
+KEYGEN-512   1,503  781 + L
+KEYGEN-768   1,501  781 + L
+KEYGEN-1024  1,774  781 + L
 ===========  =====  =========
 
 The abort that waits longest in the compute phase lands at the start of the
@@ -1052,15 +1053,26 @@ These events put the engine in FATAL:
 * a read error on a descriptor fetch,
 * a write error on a completion record,
 * an internal fault: a command of the sequencer that reaches a unit while the
-  unit is busy and cannot take it, or a draw of fresh random bits from the
-  random number generator while it holds no completed reseed. STATUS.FAULT is
+  unit is busy and cannot take it, a draw of fresh random bits from the
+  random number generator while it holds no completed reseed, or a unit that
+  runs on its fixed schedule (the polynomial unit, the comparison and
+  selection unit, the message decoder, the masked Keccak, the XOF and the
+  sampler) and is still busy when its scheduled time ends. STATUS.FAULT is
   set together with STATUS.FATAL.
+
+The FATAL event of an internal fault is the cycle in which the fault reaches
+the host block (``i_seq_fault`` of ``dhk_host``). That is two cycles after the
+cycle in which the dropped command or the refused draw reached its unit, and
+two cycles after the last cycle of the scheduled time of a late unit. This cycle is T
+of the K rule in `Output commit`_. A late unit is always reported before its
+job offers or writes K, writes c or ek, or commits its slot, so such a job
+delivers no output at all.
 
 In FATAL:
 
 * The running job stops as for an abort and bursts already issued complete.
   A K burst is written only under the rule of `Output commit`_, with T the
-  cycle of the FATAL event. A key-bus offer is withdrawn.
+  cycle of the FATAL event given above. A key-bus offer is withdrawn.
 * No further records are written and no further descriptors are taken. The
   running job and the pending descriptors get no record and STATUS.QUEUED
   reads zero.

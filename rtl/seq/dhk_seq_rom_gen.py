@@ -1239,7 +1239,7 @@ def after_stop(prog, steps, placed, stop, clear_idle):
 # so dhk_keyslot starts a zeroize of the slot at the request. The abort ends a load, but a
 # read runs on and holds its store. A keyslot command issued after the request takes its
 # store from the zeroize, which starts again once the store is free, and a load issued then
-# holds its store up to the keyslot stop in the cycle after the stop. A ZEROIZE under way
+# holds its store up to its done or the keyslot stop in the cycle after the stop. A ZEROIZE under way
 # holds the request's pass until it ends. Returns when the last such pass ends.
 KS_PASS_GAP = 2  # end of a pass to the end of the first cycle of the next
 
@@ -1252,12 +1252,15 @@ def abort_zeroize_end(steps, placed, stop):
         command = steps[j]["units"].get("keyslot")
         if not command or command[2]["op"] in ("KS_NOP", "KS_OPEN", "KS_COMMIT", "KS_DISCARD"):
             continue
+        done = done_cycle(0, "keyslot", command[2])
         if command[3]:
             free = plus(at, command[3])
-        elif at > (0, 0):
-            free = plus(stop, 2)
-        else:
+        elif at <= (0, 0):
             continue
+        elif done is not None and plus(at, done + 1) < plus(stop, 2):
+            free = plus(at, done + 1)
+        else:
+            free = plus(stop, 2)
         end = later(end, plus(free, KS_PASS_GAP + KS_FREE["ZEROIZE"]))
     return end
 

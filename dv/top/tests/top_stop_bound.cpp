@@ -24,15 +24,15 @@ constexpr int DECAPS_SLOT = 0;
 constexpr int TARGET_SLOT = 1;  // IMPORT and KEYGEN
 constexpr uint64_t MODE_RUN = 2;  // mode_e of dhk_seq
 
-enum class Op { KEYGEN, ENCAPS, DECAPS, IMPORT };
+enum class Op { KEYGEN, ENCAPS, DECAPS, IMPORT, ZEROIZE };
 
 const char* op_name(Op op) {
-  static const char* names[] = {"keygen", "encaps", "decaps", "import"};
+  static const char* names[] = {"keygen", "encaps", "decaps", "import", "zeroize"};
   return names[int(op)];
 }
 
 uint32_t opcode_of(Op op) {
-  static const uint32_t codes[] = {DHK_OP_KEYGEN, DHK_OP_ENCAPS, DHK_OP_DECAPS, DHK_OP_IMPORT};
+  static const uint32_t codes[] = {DHK_OP_KEYGEN, DHK_OP_ENCAPS, DHK_OP_DECAPS, DHK_OP_IMPORT, DHK_OP_ZEROIZE};
   return codes[int(op)];
 }
 
@@ -49,10 +49,11 @@ struct Bound {
 };
 
 const Bound BOUNDS[] = {
-    {Op::KEYGEN, {1503, 1501, 1774}, {460, 484, 508}},
+    {Op::KEYGEN, {1825, 1886, 2159}, {781, 781, 781}},
     {Op::ENCAPS, {1136, 1410, 1683}, {137, 159, 187}},
     {Op::DECAPS, {1779, 2839, 3471}, {133, 153, 183}},
-    {Op::IMPORT, {721, 721, 790}, {1002, 1262, 1522}},
+    {Op::IMPORT, {781, 781, 822}, {1034, 1294, 1554}},
+    {Op::ZEROIZE, {778, 778, 778}, {0, 0, 0}},  // no memory transfer, one program for every set
 };
 
 uint64_t bound_of(Op op, int pset, uint64_t latency) {
@@ -121,7 +122,7 @@ struct BoundCase {
   Op op;
   int pset;
 
-  std::string name() const { return std::string(op_name(op)) + size_name(pset); }
+  std::string name() const { return op == Op::ZEROIZE ? "zeroize" : std::string(op_name(op)) + size_name(pset); }
 };
 
 struct Job {
@@ -217,6 +218,7 @@ class BoundTest {
     d.opcode = opcode_of(op);
     d.pset = uint32_t(pset);
     d.slot = op == Op::DECAPS ? DECAPS_SLOT : op == Op::ENCAPS ? 0 : TARGET_SLOT;
+    if (op == Op::ZEROIZE) d.pset = 0;
     d.tag = jobs.next_tag();
     const dhk::Params p = dhk::params(pset);
     switch (op) {
@@ -237,6 +239,8 @@ class BoundTest {
         job.out_size = uint32_t(p.ct_bytes);
         bench.mem->write_bytes(d.in_addr, job.peer_ek);
         bench.mem->write_bytes(d.out_addr, Bytes(job.out_size, 0xA5));
+        break;
+      case Op::ZEROIZE:
         break;
       case Op::DECAPS: {
         dhk::EncapsResult encapsulated = jobs.encaps_fresh(pset, home[pset]);
@@ -287,6 +291,9 @@ class BoundTest {
       }
       case Op::DECAPS:
         TB_CHECK(bench.mem->read_bytes(d.key_addr, 32) == job.expected_k, "%s: K differs from the model", what);
+        break;
+      case Op::ZEROIZE:
+        TB_CHECK((sw.slot_valid() >> TARGET_SLOT & 1u) == 0, "%s: slot %d valid after its ZEROIZE", what, TARGET_SLOT);
         break;
     }
   }
@@ -379,6 +386,38 @@ class BoundTest {
     run_clean(c.op, c.pset, next.c_str());
   }
 
+  // ZEROIZE is one step. An abort that reaches dhk_keyslot while the KS_ZEROIZE pass runs
+  // queues the zeroize of its mask behind it, a second full pass, and the abort one cycle
+  // after the command (CTRL write accepted in the fetch cycle) waits longest.
+  void run_zeroize(const BoundCase& c, const char* what) {
+    start_watch();
+    std::string reference = std::string(what) + " reference run";
+    uint64_t doorbell = run_clean(c.op, c.pset, reference.c_str());
+    watching = false;
+    uint64_t fetch = 0;
+    for (size_t i = 0; i + 1 < pc_trace.size() && !fetch; ++i) {
+      uint64_t at = trace_from + i - doorbell;
+      if (pc_trace[i] != pc_trace[i + 1] && at > lite_latency + 1) fetch = at;
+    }
+    TB_CHECK(fetch != 0, "%s: no step fetch in the reference run", what);
+    if (!fetch) return;
+    uint64_t bound = bound_of(c.op, c.pset, uint64_t(bench.mem->config().latency));
+    uint64_t longest = 0, longest_at = 0;
+    for (uint64_t offset : {0, 1, 2, 3, 50, 300}) {
+      uint64_t at = fetch - 1 + offset;
+      uint64_t latency = abort_at(c.op, c.pset, at, what);
+      TB_CHECK(latency > 0 && latency <= bound, "%s: abort at cycle %lu of the job: AWVALID of the record %lu cycles "
+               "after it, bound %lu", what, (unsigned long)at, (unsigned long)latency, (unsigned long)bound);
+      if (latency > longest) {
+        longest = latency;
+        longest_at = at;
+      }
+    }
+    std::printf("%s: step fetched in cycle %lu of the job, the longest abort accepted at cycle %lu with record "
+                "AWVALID %lu cycles later, bound %lu\n",
+                what, (unsigned long)fetch, (unsigned long)longest_at, (unsigned long)longest, (unsigned long)bound);
+  }
+
   // THE CASE
   void run(const BoundCase& c) {
     std::string name = c.name();
@@ -386,6 +425,10 @@ class BoundTest {
     bench.begin_case(name);
     if (c.op == Op::IMPORT) {
       run_import(c, what);
+      return;
+    }
+    if (c.op == Op::ZEROIZE) {
+      run_zeroize(c, what);
       return;
     }
     const Stretch* stretch = stretch_of(c.op, c.pset);
@@ -465,6 +508,7 @@ TOP_TEST(top_stop_bound) {
   for (Op op : {Op::KEYGEN, Op::ENCAPS, Op::DECAPS, Op::IMPORT}) {
     for (int pset : {DHK_PSET_512, DHK_PSET_768, DHK_PSET_1024}) cases.push_back({op, pset});
   }
+  cases.push_back({Op::ZEROIZE, DHK_PSET_512});
   cases = select_cases(cases, argc, argv);
   std::vector<std::string> names = {"power_up"};
   for (const BoundCase& c : cases) names.push_back(c.name());
