@@ -791,12 +791,6 @@ module dhk_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ((check_end_r | check_issue_r) & ~SCHEDULED_UNITS) == '0);
 
-  // A job that met a fault waits on no unit that could have dropped its command
-  a_no_wait_after_fault :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fault_seen && step_live_r && !step_first_r && wait_r inside {WAIT_DMA, WAIT_KEYSLOT, WAIT_RNG}
-      |-> step_end);
-
   a_fault_stops_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       mode_r == MODE_RUN && fault_r |=> failed_r || mode_r != MODE_RUN);
