@@ -264,7 +264,8 @@ marked "fails without the fix" fails on the RTL before the fix.
        draw window crosses, and the interface specification set no bound on
        that wait.
      - low
-     - The interface specification states the bound.
+     - The interface specification states the bound for every program, from
+       the microcode listing (``make seq-stop-bound``).
      - ``top_stop_bound``
    * - F1
      - ENCAPS after a job that ended XOF_LIMIT. ``o_limit`` was cleared only
@@ -308,8 +309,8 @@ marked "fails without the fix" fails on the RTL before the fix.
        while it is clear loads nothing and raises ``o_fault``, as every unit
        does for a dropped command. ``dhk_seq`` then stops the job and
        ``dhk_host`` enters FATAL with STATUS.FAULT set.
-     - ``rng``, ``top_unit_faults:rng_unseeded``,
-       ``top_unit_faults:cbd_slip``
+     - ``rng`` seeded cases, ``top_unit_faults`` cases ``rng_unseeded``,
+       ``rng_unseeded_es_error`` and ``cbd_slip``, each fails without the fix
    * - E1
      - IMPORT-512 with a first or last ek value of 4095 under a matching
        H(ek). The job stopped before the load of PART_DK_HZ, so the last four
@@ -374,7 +375,7 @@ marked "fails without the fix" fails on the RTL before the fix.
      - ``dhk_host`` drives ``i_stop`` of ``dhk_dma`` from the cycle after a
        stop takes effect. A K burst whose AWVALID was not asserted by the
        cycle the stop took effect writes nothing.
-     - ``top_kstop``
+     - ``top_kstop``, 36 of its 1,428 points fail without the fix
    * - H1
      - IMPORT on slot 1 with an abort, or a descriptor read error, in the cycle
        that ``dhk_dma`` takes the record request. The record left with OK
@@ -402,7 +403,8 @@ marked "fails without the fix" fails on the RTL before the fix.
      - DMA_ABORT, which the clear program of every stop issues before the
        record, zeroes every buffer word that took s-hat or z. After
        ``i_rst_n`` the whole buffer is zeroed before the sweep ends.
-     - ``top_scrub`` stopped-IMPORT cases, ``dma``
+     - ``top_scrub`` stopped-IMPORT cases (48 of 66 fail without the fix),
+       ``dma``
    * - D3
      - A long write ran at two thirds of the bus rate, because the write feed
        kept at most two beats in flight and did not count the beat popped in
@@ -410,4 +412,47 @@ marked "fails without the fix" fails on the RTL before the fix.
      - low
      - With WREADY held high every write burst sends one beat a cycle from
        first to last beat.
-     - ``dma``, ``top_unit_faults:write_rate``
+     - ``dma``, ``top_unit_faults:write_rate``, both fail without the fix
+   * - I1
+     - ENCAPS with one coefficient beat of the last POLY_STORE lost. The
+       DMA_PACK beside it stays busy, ``dhk_dma`` drops the DMA_WRITE of c and
+       reports it, but ``dhk_seq`` waited on that write's done, so no clear
+       program ran and a later soft reset never started.
+     - high
+     - After a fault the waits on ``dhk_dma``, ``dhk_keyslot`` and
+       ``dhk_rng`` end, the job runs to its next barrier, and the DMA_ABORT of
+       the clear program ends the PACK.
+     - ``top_unit_faults:encaps_lost_store_beat``, ``seq``
+   * - I2
+     - DECAPS with one PRF lane beat lost under the last CBD_SAMPLE of the
+       job. No later command met the late ``dhk_cbd``, so K-bar was written
+       under an OK record and FATAL fell on the next job. The same held for
+       the last CBD_SAMPLE of ENCAPS and KEYGEN.
+     - high
+     - ``dhk_seq`` takes the busy of the six units whose work the microcode
+       times and reports a unit still busy in the first cycle after its
+       checked window, or at the clear that follows its work.
+     - ``top_unit_faults`` cases ``*_lost_lane_last_cbd``, ``seq``
+   * - I3
+     - ZEROIZE aborted one cycle after KS_ZEROIZE. The abort queued a second
+       pass over the zeroize already running, so the record came at about
+       cycle 775 against a stated bound of 390, and IMPORT-512 and -768 at
+       about 782 against 721.
+     - low
+     - The stated bound counts the second pass.
+     - ``top_stop_bound`` (ZEROIZE case)
+   * - I4
+     - The cycle T of the K rule was not defined for an internal fault.
+     - low
+     - The interface specification defines T as the cycle that
+       ``dhk_host`` takes the fault, two cycles after the dropped command.
+     - none, a statement of the specification
+   * - I5
+     - Abort accepted in the cycle that ``dhk_dma`` takes a record. The
+       record kept OK although its AWVALID came one cycle after the abort,
+       unlike the K rule.
+     - low
+     - The interface specification states that a record taken by the cycle
+       of the CTRL write keeps its status, and that its AWVALID follows in
+       the next cycle.
+     - ``top_kstop`` cases at A+105

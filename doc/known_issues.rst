@@ -68,13 +68,6 @@ Targets and measurements
 Design weaknesses
 -----------------
 
-* ``dhk_rng`` has no seeded state. After a reset its Trivium state is zero,
-  which gives an all-zero keystream, and after an entropy error in RNG_RESEED
-  the instances keep the state of the last job. A draw in either case loads
-  the consumer registers without any flag, and only the sequencer, which
-  starts every job with RNG_RESEED and stops on ``o_es_failure``, keeps it
-  from happening.
-
 * The fresh-draw rule cannot tell a draw whose bits are all zero from a
   gadget whose fresh bits are gated off, so it does not check such a draw (one
   draw in eight for an HPC2 gadget). The held-draw assertions of the lanes have
@@ -92,18 +85,7 @@ Design weaknesses
   the rejection sampler, which the ``dhk_rng`` miter takes as a named
   assumption. The buffer depth makes an underflow less likely than 2^-64 a job
   with a working entropy source.
-* A stop on error or abort takes effect at the next step that no stream or
-  draw window crosses. The longest wait is the J stretch of DECAPS (1,464,
-  2,548 and 3,394 cycles at the three sizes). The specification promises no
-  bound for a stop with a job running.
-* An abort takes effect when its CTRL write is accepted, but its request
-  reaches ``dhk_seq`` two cycles later. An abort accepted two cycles ahead of
-  the issue cycle of DMA_STORE_K withholds the command. One accepted one to
-  three cycles later finds the command taken, so the K burst, which starts
-  after the abort took effect, is not stopped and K can be in memory under an
-  ABORTED record. No case aims at these cycles. Closing the gap needs a path
-  from ``dhk_host`` to ``dhk_dma`` that does not pass through ``dhk_seq``.
-* ``o_rng_abort`` follows control requests only. A job that stops on an
+* ``o_rng_abort`` follows control requests and internal faults only. A job that stops on an
   error while the entropy source stalls in its reseed (a read error on the
   load beside it, for example) still drains only once the source delivers
   again or reports an error.
@@ -122,26 +104,37 @@ Design weaknesses
   entropy source this is less likely than 2^-64 a job, as for any underflow.
 * The RAM wrappers hold the last word read (``held_r`` of ``dhk_ram_1p`` and
   ``dhk_ram_1r1w``) until the next read. Neither the end of a command nor the
-  reset sweep clears it, so one share word of the last sharing read stays in
-  each bank after a job. Each bank holds one share domain, so the register
-  never meets another share of the same value.
-* The ``dhk_dma`` buffer is scrubbed only by the streams that read s-hat and
-  z. An IMPORT stopped by an error, an abort, a soft reset or ``i_rst_n``
-  during the LOAD of PART_DK_S or PART_DK_HZ, or before their STREAM has read
-  every word, leaves the words not yet streamed in the buffer unmasked until
-  the next LOAD overwrites them. ``top_scrub`` covers only IMPORTs that end
-  OK, followed by a ZEROIZE or a soft reset.
-* The write feed of ``dhk_dma`` keeps at most two beats in flight between
-  the buffer and the W channel and does not count the beat it pops in the
-  same cycle, so by reading of the RTL a long write runs at about two thirds
-  of the bus rate. The measured cycle counts of the programs include it and
-  meet their targets.
-* A command that reaches a busy unit is dropped. The microcode generator
-  places every command after its unit's latency and assertions check it in
-  simulation, but no hardware flag reports a slip. A missed PRF lane or
-  message bit would leave ``dhk_cbd`` busy, with every later command dropped,
-  until ``i_rst_n``. Both need a fault, and fault detection is later work of
+  reset sweep clears it in the share banks, so one share word of the last
+  sharing read stays in each bank after a job. Each bank holds one share
+  domain, so the register never meets another share of the same value. The
+  ``dhk_dma`` buffer, which holds unmasked dk bytes, ends every wipe with a
+  read of a zeroed word.
+* A lost stream beat is reported only where a unit is left busy past its
+  scheduled window or drops a later command. The lanes of ``dhk_pams`` and
+  ``dhk_decode`` are pipelines without a coefficient count, so a beat lost
+  on their inputs is not detected and can change the result silently. A
+  ``dhk_mkeccak``, ``dhk_xof`` or ``dhk_cbd`` command that ends exactly one
+  cycle late is not reported either, and a short DMA_PACK is caught only when
+  the next ``dhk_dma`` command is dropped. Fault detection is later work of
   the requirements.
+* Between a lost beat and the stop of its job, a unit that has fallen behind
+  its schedule works under draws meant for other coefficients, so the
+  fresh-draw rule and the stream assertions fire (529 firings in
+  ``top_unit_faults:cbd_slip``, which that case counts apart from its
+  checks). The masking of the coefficients in that window rests on fewer
+  fresh bits than the HPC2 argument assumes.
+* When a FILL_T, FILL_RHO or FILL_HEK is dropped because another public load
+  of ``dhk_keyslot`` is open, its beats can be taken by that load. Only public
+  data of a job that is already failing is affected.
+* After a fault the waits of the job end at once, so later steps before the
+  next barrier can still issue commands to a unit that is running, which
+  drops them and reports the fault again.
+* ``dma_miter_sva`` fails on some seeds other than its committed one (33, 35
+  and 36 among those tried, 35 and 36 also before this change), because its
+  stimulus can break the assumption that both copies reach the same
+  EK_MODULUS verdict. The committed seed passes. The proof ``dma_axi`` cuts
+  the state of the buffer wipe free, so the wipe is checked in simulation and
+  by the miter only.
 * Two equivalent mutants (M17, M18) are waived with a written reason, because
   their equivalence proofs did not finish in time. M24 is proved equivalent
   with eqy.

@@ -1167,6 +1167,10 @@ well.
    * - ``dhk_cover_keyslot``
      - ``dhk_keyslot``
      - A command dropped because its store is busy.
+   * - ``dhk_cover_seq``
+     - ``dhk_seq``
+     - A DMA command issued after a fault while the one before it is still
+       pending, which ``dhk_dma`` drops.
    * - ``dhk_cover_xof``
      - ``dhk_xof``
      - A command dropped while busy, and XOF_CLEAR while a command runs.

@@ -753,11 +753,6 @@ module dhk_seq
   a_done_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_job_done && o_ctrl_done));
 
-  // dhk_dma drops a command that meets a late one and reports it on o_fault
-  c_dma_command_while_pending :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dma_cmd_valid && o_dma_cmd.op != DMA_ABORT && dma_pending_r);
-
   a_no_memory_wait_in_compute :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       step_live_r && phase_r == PHASE_COMPUTE |-> wait_r == WAIT_COUNT);
