@@ -40,6 +40,9 @@ Ports
 +--------------+-----+--------------+----------------------------------------------------+
 | o_fault      | out | logic        | one-cycle pulse in the cycle after a dropped START |
 +--------------+-----+--------------+----------------------------------------------------+
+| o_busy       | out | logic        | a coefficient is in the lane, checked by dhk_seq   |
+|              |     |              | at the end of each window                          |
++--------------+-----+--------------+----------------------------------------------------+
 | i_coef_valid | in  | logic        | a coefficient of w this cycle, coefficient 0 first |
 +--------------+-----+--------------+----------------------------------------------------+
 | i_coef       | in  | coef_sh_t    | three shares, each below q                         |

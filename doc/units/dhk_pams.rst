@@ -201,6 +201,9 @@ Ports
 | o_fault      | out | logic       | one-cycle pulse in the cycle after a dropped        |
 |              |     |             | command                                             |
 +--------------+-----+-------------+-----------------------------------------------------+
+| o_busy       | out | logic       | a row result is in the lane or the selection runs,  |
+|              |     |             | checked by dhk_seq at the end of each window        |
++--------------+-----+-------------+-----------------------------------------------------+
 | i_coef_valid | in  | logic       | a coefficient of u' or v' this cycle                |
 +--------------+-----+-------------+-----------------------------------------------------+
 | i_coef       | in  | coef_sh_t   | three shares, each below q                          |
