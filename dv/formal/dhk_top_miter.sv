@@ -176,6 +176,13 @@ module dhk_top_miter #(
     if (descriptor_beat) assume (i_axi_rdata[0] == i_axi_rdata[1]);
   end
 
+  // Memory answers only requests that were issued. dhk_dma is clocked through the sweep, so a
+  // response with nothing outstanding would reach its trackers there.
+  always_comb begin
+    if (i_rst_n && i_axi_bvalid) assume (!g_copy[0].u_top.u_dma.b_track_empty);
+    if (i_rst_n && i_axi_rvalid) assume (!g_copy[0].u_top.u_dma.read_empty);
+  end
+
   // The two public verdicts on key data, the ek modulus check and the H(ek) check of an
   // import, are results software is meant to see. Both keys give the same verdict.
   always_comb begin
