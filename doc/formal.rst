@@ -330,7 +330,8 @@ follows.
      - in the two copies
    * - ``i_rst_n``, every AXI4-Lite input, the AXI4 valids, readies, IDs, responses and
        RLAST, ``i_es_valid``, ``i_es_error``, ``i_kb_ready``
-     - shared
+     - shared, with an R beat or a B response only while ``dhk_dma`` has a read or a
+       write outstanding
    * - ``i_axi_rdata``
      - own input per copy, equal on the two beats of a descriptor fetch
    * - ``i_es_data``
