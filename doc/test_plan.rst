@@ -338,7 +338,8 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        soft reset and ``i_rst_n`` out of FATAL
        (see `Further specification cases`_).
    * - ``top_unit_faults``
-     - A command dropped by a busy unit, a draw from an unseeded ``dhk_rng``
+     - A command dropped by a busy unit, a draw from an unseeded ``dhk_rng``,
+       a stream beat lost under the last store or the last CBD run of a job
        and the write rate under a ready W channel (see `Unit faults`_).
 
 Every top-level build binds ``dv/sva/dhk_draw_rule.sv``, which checks the
@@ -923,7 +924,7 @@ signals to reach RNG_UNDERFLOW and XOF_LIMIT. The top-level simulator is a
 test build, and ``dv/top/forceable.vlt`` marks three signals forceable in it
 for these errors: the chunk buses ``stream_chunks`` and ``stream_cbd_chunks`` of
 ``dhk_rng`` and the candidate register ``cand_r`` of ``dhk_xof``. The same
-signals are forced by the ``rng_reject`` and ``xof_limit`` unit tests. Two
+signals are forced by the ``rng_reject`` and ``xof_limit`` unit tests. Three
 unit inputs are forceable for `Unit faults`_.
 
 * RNG_UNDERFLOW. Every chunk bit is forced to one once the job has made 256
@@ -1057,9 +1058,9 @@ Unit faults
 -----------
 
 ``top_unit_faults`` checks the internal faults that put the engine in FATAL
-with STATUS.FAULT set, and the write rate of ``dhk_dma``. Two inputs are
-forceable for it, ``i_lane_valid`` of ``dhk_cbd`` and ``i_alloc`` of
-``dhk_rng``. The testbench reads the driven value of a forced signal by its
+with STATUS.FAULT set, and the write rate of ``dhk_dma``. Three inputs are
+forceable for it, ``i_lane_valid`` of ``dhk_cbd``, ``i_coef_valid`` of
+``dhk_dma`` and ``i_alloc`` of ``dhk_rng``. The testbench reads the driven value of a forced signal by its
 name and the value the unit sees through its ``__VforceRd`` copy, and a case
 whose forced signal is missing from the build fails. Every case starts from
 ``i_rst_n`` and the sweep.
@@ -1085,6 +1086,47 @@ whose forced signal is missing from the build fails. Every case starts from
   model, and requires one W beat in every cycle from the first beat of each
   burst to its last. Each burst with a gap fails the case with its address,
   its gap cycles and the beat before the first gap.
+
+The lost-beat cases hold one stream valid low over one edge, so that the
+consumer falls one item behind its schedule. We treat that as an internal
+fault of the running job, whether or not a later command slips on it. Each
+case runs one ML-KEM-768 job with a second job of the same opcode queued
+behind it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - case
+     - job
+     - lost beat
+   * - ``encaps_lost_store_beat``
+     - ENCAPS
+     - coefficient 128 on ``i_coef_valid`` of ``dhk_dma`` under the v PACK,
+       found as the DMA_PACK at buffer word 2 du k
+   * - ``decaps_lost_lane_last_cbd``
+     - DECAPS
+     - lane 104 of the job, the eighth under e2 (CBD_SAMPLE 7 of 7)
+   * - ``keygen_lost_lane_last_cbd``
+     - KEYGEN
+     - lane 88 of the job, the eighth under e_2 (CBD_SAMPLE 6 of 6)
+   * - ``encaps_lost_lane_last_cbd``
+     - ENCAPS
+     - lane 104 of the job, the eighth under e2 (CBD_SAMPLE 7 of 7)
+
+Lane beats are counted from the doorbell, and the count of CBD_SAMPLE
+commands at ``dhk_cbd`` must agree. A case expects FATAL, STATUS.FAULT and
+IRQ_STATUS.FATAL within 20,000 cycles of the lost beat. For the next 3,000
+cycles it then requires no record for either job, STATUS.QUEUED at zero, no
+entropy word taken and no CBD or PACK command after the lost beat. The c and
+ek buffers must be untouched, and K may be in memory only from a K burst
+whose AWVALID rose no later than the first cycle of ``i_seq_fault`` at
+``dhk_host``. A KEYGEN target, which held an imported key before the job, must
+be zeroized and empty, and every other slot must be as it was, with
+STATUS.SLOT_VALID in agreement. A soft reset must then clear BUSY, FATAL and
+FAULT within 20,000 cycles, and a job of the same opcode must match the model.
+When a stopped job did write K, c or ek, the log says whether the bytes are
+the model's.
 
 Formal and structural checks
 ----------------------------

@@ -17,7 +17,7 @@ namespace top {
 constexpr uint16_t XOF_FORCE = 0xC00;
 
 // FORCING
-// The top-level build marks the chunk buses of dhk_rng, the candidate register of dhk_xof and two
+// The top-level build marks the chunk buses of dhk_rng, the candidate register of dhk_xof and three
 // unit inputs forceable (dv/top/forceable.vlt). Each is reached through its __VforceEn and
 // __VforceVal pair.
 class Forcing {
@@ -26,6 +26,7 @@ class Forcing {
     rng_scope = signals.outermost_scope({"i_alloc", "o_rand_mkeccak", "o_seed", "o_rng_underflow"});
     xof_scope = signals.outermost_scope({"o_coef_valid", "o_coef", "o_hash_valid", "o_limit"});
     cbd_scope = signals.outermost_scope({"i_lane_valid", "i_lane", "i_bit_valid", "i_res_underflow", "o_coef"});
+    dma_scope = signals.outermost_scope({"i_coef_valid", "i_coef", "i_word_valid", "i_key", "i_ring_hold", "i_stop"});
     chunks_en_ = signals.find(rng_scope, "stream_chunks__VforceEn");
     chunks_val_ = signals.find(rng_scope, "stream_chunks__VforceVal");
     cbd_en_ = signals.find(rng_scope, "stream_cbd_chunks__VforceEn");
@@ -36,9 +37,11 @@ class Forcing {
     lane_valid_val_ = signals.find(cbd_scope, "i_lane_valid__VforceVal");
     alloc_en_ = signals.find(rng_scope, "i_alloc__VforceEn");
     alloc_val_ = signals.find(rng_scope, "i_alloc__VforceVal");
+    coef_valid_en_ = signals.find(dma_scope, "i_coef_valid__VforceEn");
+    coef_valid_val_ = signals.find(dma_scope, "i_coef_valid__VforceVal");
   }
 
-  std::string rng_scope, xof_scope, cbd_scope;
+  std::string rng_scope, xof_scope, cbd_scope, dma_scope;
 
   bool found() const {
     return chunks_en_.found() && chunks_val_.found() && cbd_en_.found() && cbd_val_.found() && cand_en_.found() &&
@@ -64,6 +67,14 @@ class Forcing {
     set(lane_valid_val_, 0);
   }
 
+  bool coef_valid_found() const { return coef_valid_en_.found() && coef_valid_val_.found(); }
+
+  // i_coef_valid of dhk_dma reads low.
+  void drop_coef(bool on) {
+    set(coef_valid_en_, on ? 1 : 0);
+    set(coef_valid_val_, 0);
+  }
+
   // i_alloc of dhk_rng reads `alloc`, a rand_alloc_t with the mkeccak field in bit 7.
   void force_alloc(bool on, uint8_t alloc) {
     set(alloc_en_, on ? 0xFF : 0);
@@ -74,6 +85,7 @@ class Forcing {
     reject_chunks(false);
     raise_candidates(false);
     drop_lane(false);
+    drop_coef(false);
     force_alloc(false, 0);
   }
 
@@ -97,7 +109,7 @@ class Forcing {
   }
 
   SignalRef chunks_en_, chunks_val_, cbd_en_, cbd_val_, cand_en_, cand_val_;
-  SignalRef lane_valid_en_, lane_valid_val_, alloc_en_, alloc_val_;
+  SignalRef lane_valid_en_, lane_valid_val_, alloc_en_, alloc_val_, coef_valid_en_, coef_valid_val_;
 };
 
 // WORKING STATE

@@ -1,3 +1,4 @@
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -10,6 +11,7 @@
 #include "../top_forcing.h"
 #include "../top_jobs.h"
 #include "../top_keys.h"
+#include "../top_keyslot.h"
 #include "../top_ops.h"
 #include "../top_probe.h"
 #include "../top_software.h"
@@ -29,6 +31,19 @@ constexpr int KEYGEN_SLOT = 3;
 
 // The slip falls on the eighth lane of the second PRF polynomial of the re-encryption.
 constexpr long SLIP_BEAT = 24;
+
+// LOST BEATS
+// An eta 2 polynomial takes 16 PRF lanes. The lost lane is the eighth of the last CBD_SAMPLE of
+// the job, and the lost coefficient is the 128th of the v PACK of ENCAPS.
+constexpr long SAMPLE_LANES = 16;
+constexpr long LOST_LANE = 8;
+constexpr long LOST_COEF = 128;
+constexpr uint64_t CBD_OP_SAMPLE = 1;   // cbd_op_e of dhk_cbd_pkg
+constexpr uint64_t CBD_OP_MESSAGE = 2;
+constexpr uint64_t DMA_OP_PACK = 4;     // dma_op_e of dhk_dma_pkg, the top three bits of dma_cmd_t
+constexpr size_t DMA_CMD_WORD_LSB = 9;  // word field of dma_cmd_t, above the COUNT_W bits of count
+constexpr size_t DMA_CMD_WORD_BITS = 7;
+constexpr uint32_t SECOND_JOB = 0x1000;  // offset of the output buffers of the queued job
 
 constexpr uint32_t STATUS_FAULT_MASK = 1u << 3;  // STATUS_FAULT_BIT of dhk_pkg
 constexpr uint8_t ALLOC_MKECCAK = 0x80;          // rand_alloc_t with only the mkeccak field set
@@ -153,13 +168,23 @@ class UnitFaultTest {
         signals(bench.context()),
         forcing(signals),
         rand_registers(signals, forcing.rng_scope),
-        rate(bench) {
+        rate(bench),
+        stores(signals) {
     lane_valid = signals.find(forcing.cbd_scope, "i_lane_valid");
     lane_valid_read = signals.forced_read(forcing.cbd_scope, "i_lane_valid");
+    coef_valid = signals.find(forcing.dma_scope, "i_coef_valid");
+    coef_valid_read = signals.forced_read(forcing.dma_scope, "i_coef_valid");
     alloc_read = signals.forced_read(forcing.rng_scope, "i_alloc");
+    cbd_cmd_valid = signals.find(forcing.cbd_scope, "i_cmd_valid");
+    cbd_cmd = signals.find(forcing.cbd_scope, "i_cmd");
+    dma_cmd_valid = signals.find(forcing.dma_scope, "i_cmd_valid");
+    dma_cmd = signals.find(forcing.dma_scope, "i_cmd");
+    std::string host = signals.outermost_scope({"i_seq_fault", "o_dma_stop", "i_job_done"});
+    seq_fault = signals.find(host, "i_seq_fault");
     home = model_key(DHK_PSET_768, 0xF417);
     peer = model_key(DHK_PSET_1024, 0xF418);
     bench.monitors.push_back([this] { slip(); });
+    bench.monitors.push_back([this] { watch_stop(); });
   }
 
   Bench bench;
@@ -170,32 +195,141 @@ class UnitFaultTest {
   Forcing forcing;
   RandRegisters rand_registers;
   WriteRate rate;
-  SignalRef lane_valid, lane_valid_read, alloc_read;  // driven value, and the value dhk_cbd or dhk_rng reads
+  KeyslotImage stores;
+  // Driven values, and the values dhk_cbd, dhk_dma or dhk_rng read
+  SignalRef lane_valid, lane_valid_read, coef_valid, coef_valid_read, alloc_read;
+  SignalRef cbd_cmd_valid, cbd_cmd, dma_cmd_valid, dma_cmd, seq_fault;
   ModelKey home, peer;
 
-  // LANE SLIP
-  // Counts the beats driven to i_lane_valid of dhk_cbd and holds the input low over the edge of
-  // beat SLIP_BEAT only. The model is evaluated again at once, so the edge samples the forced value.
+  // LANE OR COEFFICIENT SLIP
+  // Counts the beats driven to i_lane_valid of dhk_cbd, or to i_coef_valid of dhk_dma from the
+  // PACK at buffer word pack_word on, and holds the input low over the edge of beat slip_beat
+  // only. The model is evaluated again at once, so the edge samples the forced value.
   enum class Slip { OFF, ARMED, HELD, DONE };
+  enum class Stream { LANE, COEF };
   Slip slip_state = Slip::OFF;
+  Stream slip_stream = Stream::LANE;
+  long slip_beat = SLIP_BEAT;
+  uint64_t pack_word = 0;
   long lane_beats = 0;
+  long coef_beats = 0;  // from the chosen PACK
+  long coef_total = 0;  // from the doorbell
+  long coef_before_pack = -1;
   uint64_t slip_cycle = 0;
+
+  // Commands at the unit ports while the slip is armed
+  long cbd_samples = 0, cbd_messages = 0, dma_packs = 0;
+  std::vector<long> sample_lanes;  // lane beats ahead of each CBD_SAMPLE
+  long samples_at_slip = -1, packs_at_slip = -1;
+  long cbd_after_slip = 0, packs_after_slip = 0;
+
+  void start_slip(Stream stream, long beat, uint64_t word = 0) {
+    slip_stream = stream;
+    slip_beat = beat;
+    pack_word = word;
+    lane_beats = coef_beats = coef_total = 0;
+    coef_before_pack = -1;
+    slip_cycle = 0;
+    cbd_samples = cbd_messages = dma_packs = 0;
+    sample_lanes.clear();
+    samples_at_slip = packs_at_slip = -1;
+    cbd_after_slip = packs_after_slip = 0;
+    slip_state = Slip::ARMED;
+  }
+
+  void count_commands() {
+    bool done = slip_state == Slip::DONE;
+    if (cbd_cmd_valid.value()) {
+      uint64_t op = field(cbd_cmd, 1, 2);
+      if (op == CBD_OP_SAMPLE) {
+        sample_lanes.push_back(lane_beats);
+        ++cbd_samples;
+      }
+      if (op == CBD_OP_MESSAGE) ++cbd_messages;
+      if (done && (op == CBD_OP_SAMPLE || op == CBD_OP_MESSAGE)) ++cbd_after_slip;
+    }
+    if (dma_cmd_valid.value() && dma_cmd.bits > 3 && field(dma_cmd, dma_cmd.bits - 3, 3) == DMA_OP_PACK) {
+      ++dma_packs;
+      if (done) ++packs_after_slip;
+      bool chosen = field(dma_cmd, DMA_CMD_WORD_LSB, DMA_CMD_WORD_BITS) == pack_word;
+      if (slip_stream == Stream::COEF && slip_state == Slip::ARMED && chosen && coef_before_pack < 0) {
+        coef_before_pack = coef_total;
+        coef_beats = 0;
+      }
+    }
+  }
 
   void slip() {
     if (slip_state == Slip::OFF || !bench.top->i_rst_n) return;
     if (slip_state == Slip::HELD) {
       forcing.drop_lane(false);
+      forcing.drop_coef(false);
       bench.top->eval();
       slip_state = Slip::DONE;
     }
-    if (!lane_valid.value()) return;
-    ++lane_beats;
-    if (slip_state != Slip::ARMED || lane_beats != SLIP_BEAT) return;
-    forcing.drop_lane(true);
-    bench.top->eval();
-    TB_CHECK(lane_valid_read.value() == 0, "i_lane_valid of dhk_cbd still reads high under the force");
+    count_commands();
+    bool lane = lane_valid.value() != 0;
+    bool coef = coef_valid.found() && coef_valid.value() != 0;
+    if (lane) ++lane_beats;
+    if (coef) ++coef_total;
+    if (coef && coef_before_pack >= 0) ++coef_beats;
+    if (slip_state != Slip::ARMED) return;
+    if (slip_stream == Stream::LANE && (!lane || lane_beats != slip_beat)) return;
+    if (slip_stream == Stream::COEF && (!coef || coef_before_pack < 0 || coef_beats != slip_beat)) return;
+    if (slip_stream == Stream::LANE) {
+      forcing.drop_lane(true);
+      bench.top->eval();
+      TB_CHECK(lane_valid_read.value() == 0, "i_lane_valid of dhk_cbd still reads high under the force");
+    } else {
+      forcing.drop_coef(true);
+      bench.top->eval();
+      TB_CHECK(coef_valid_read.value() == 0, "i_coef_valid of dhk_dma still reads high under the force");
+    }
+    samples_at_slip = cbd_samples;
+    packs_at_slip = dma_packs;
     slip_cycle = bench.cycle;
     slip_state = Slip::HELD;
+  }
+
+  // FATAL EVENT AND WRITE ADDRESSES
+  // The first cycle of i_seq_fault at dhk_host is the cycle T of the FATAL event, and each write
+  // burst is kept with the cycle its AWVALID first rose. The fault and every rise of o_irq are
+  // logged as they happen, so that assertion messages in the log can be placed against them.
+  std::string watch_name;
+  bool irq_before = false;
+  bool stop_watching = false;
+  uint64_t fault_cycle = 0;
+  long fault_pulses = 0;
+  std::vector<std::pair<uint32_t, uint64_t>> aw_first;
+  bool aw_shown = false;
+
+  void watch_stop() {
+    Vdhk_top* top = bench.top;
+    if (!stop_watching || !top->i_rst_n) return;
+    if (seq_fault.value()) {
+      if (!fault_cycle) {
+        fault_cycle = bench.cycle;
+        std::printf("%s: i_seq_fault at cycle %lu\n", watch_name.c_str(), (unsigned long)bench.cycle);
+      }
+      ++fault_pulses;
+    }
+    if (top->o_irq && !irq_before) {
+      std::printf("%s: o_irq rises at cycle %lu\n", watch_name.c_str(), (unsigned long)bench.cycle);
+    }
+    irq_before = top->o_irq;
+    if (top->o_axi_awvalid && !aw_shown) {
+      aw_first.push_back({top->o_axi_awaddr, bench.cycle});
+      aw_shown = true;
+    }
+    if (top->o_axi_awvalid && top->i_axi_awready) aw_shown = false;
+  }
+
+  // Cycle the AWVALID of the first burst to addr rose, 0 when none did
+  uint64_t first_aw(uint32_t addr) const {
+    for (const auto& entry : aw_first) {
+      if (entry.first == addr) return entry.second;
+    }
+    return 0;
   }
 
   // COMMON STEPS
@@ -294,6 +428,30 @@ class UnitFaultTest {
     TB_CHECK(bench.mem->read_bytes(key_addr, 32) == encapsulated.K, "%s: K differs from the model", what.c_str());
   }
 
+  void encaps(int pset, const Bytes& ek, const std::string& what) {
+    dhk::Params p = dhk::params(pset);
+    Descriptor d;
+    d.opcode = DHK_OP_ENCAPS;
+    d.pset = uint32_t(pset);
+    d.tag = jobs.next_tag();
+    d.in_addr = DK_AREA;
+    d.out_addr = OUT_AREA + 0x10000;
+    d.key_addr = K_AREA + 0x400;
+    bench.mem->write_bytes(d.in_addr, ek);
+    bench.mem->write_bytes(d.out_addr, Bytes(p.ct_bytes, 0xA5));
+    bench.mem->write_bytes(d.key_addr, Bytes(32, 0x5A));
+    size_t words_before = bench.entropy->taken().size();
+    JobResult result = run_limited(d, what.c_str());
+    TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "%s: ENCAPS status %s", what.c_str(),
+             status_name(result.record.status));
+    if (!result.completed) return;
+    Bytes m = draw_seeds(bench.entropy->taken(), words_before, 1).seeds[0];
+    dhk::EncapsResult expected = dhk::mlkem_encaps(pset, ek, m.data());
+    TB_CHECK(bench.mem->read_bytes(d.out_addr, p.ct_bytes) == expected.c, "%s: c differs from the model",
+             what.c_str());
+    TB_CHECK(bench.mem->read_bytes(d.key_addr, 32) == expected.K, "%s: K differs from the model", what.c_str());
+  }
+
   // CBD SLIP
   void cbd_slip() {
     bench.begin_case("cbd_slip");
@@ -332,9 +490,7 @@ class UnitFaultTest {
     }
     sw.clear_irq();
 
-    lane_beats = 0;
-    slip_cycle = 0;
-    slip_state = Slip::ARMED;
+    start_slip(Stream::LANE, SLIP_BEAT);
     uint64_t doorbell = sw.doorbell();
     bench.wait_for([&] { return slip_state == Slip::DONE; }, JOB_LIMIT, "lane beat of the slip");
     TB_CHECK(slip_cycle != 0, "the DECAPS made %ld lane beats, the slip needs %ld", lane_beats, SLIP_BEAT);
@@ -383,6 +539,220 @@ class UnitFaultTest {
     decaps("cbd_slip DECAPS after the soft reset");
     keygen(DHK_PSET_768, "cbd_slip KEYGEN after the DECAPS");
   }
+
+  // LOST STREAM BEAT
+  // One beat lost between two units leaves the consumer behind its schedule, an internal fault.
+  // The running job must stop in FATAL with none of its outputs written, the job queued behind it
+  // must not run, and the engine must recover on a soft reset. The lane under the last CBD_SAMPLE
+  // is found by counting lane beats from the doorbell and is checked against the CBD_SAMPLE
+  // commands at dhk_cbd. The v store of ENCAPS is found by its DMA_PACK at buffer word 2 du k on
+  // the command port of dhk_dma, and its coefficient beats are counted from that command.
+  void lost_beat(const std::string& name, uint32_t opcode, Stream stream) {
+    bench.begin_case(name);
+    fresh_engine();
+    const int pset = DHK_PSET_768;
+    dhk::Params p = dhk::params(pset);
+    bool lane = stream == Stream::LANE;
+    bool forced = lane ? forcing.inputs_found() && lane_valid.found() && lane_valid_read.found()
+                       : forcing.coef_valid_found() && coef_valid.found() && coef_valid_read.found();
+    TB_CHECK(forced, "%s: %s or its force signals not found (scope '%s')", name.c_str(),
+             lane ? "i_lane_valid of dhk_cbd" : "i_coef_valid of dhk_dma",
+             (lane ? forcing.cbd_scope : forcing.dma_scope).c_str());
+    bool probes = cbd_cmd_valid.found() && cbd_cmd.found() && dma_cmd_valid.found() && dma_cmd.found() &&
+                  seq_fault.found() && stores.found();
+    TB_CHECK(probes, "%s: command ports of dhk_cbd or dhk_dma, i_seq_fault of dhk_host or the keyslot stores not found",
+             name.c_str());
+    if (!forced || !probes) return;
+
+    // The job under test and a second one of the same kind queued behind it
+    bool decaps_job = opcode == DHK_OP_DECAPS, keygen_job = opcode == DHK_OP_KEYGEN;
+    dhk::EncapsResult encapsulated;
+    if (decaps_job) {
+      jobs.import_ok(pset, DECAPS_SLOT, home.pair.dk);
+      encapsulated = jobs.encaps_fresh(pset, home);
+      bench.mem->write_bytes(CT_AREA, encapsulated.c);
+    } else if (keygen_job) {
+      jobs.import_ok(pset, KEYGEN_SLOT, home.pair.dk);
+    } else {
+      bench.mem->write_bytes(DK_AREA, home.pair.ek);
+    }
+    size_t out_bytes = keygen_job ? p.ek_bytes : p.ct_bytes;
+    std::vector<Descriptor> posted(2);
+    for (uint32_t i = 0; i < 2; ++i) {
+      Descriptor& d = posted[i];
+      d.opcode = opcode;
+      d.pset = uint32_t(pset);
+      d.slot = decaps_job ? DECAPS_SLOT : keygen_job ? uint32_t(KEYGEN_SLOT - i) : 0;
+      d.in_addr = decaps_job ? CT_AREA : keygen_job ? 0 : DK_AREA;
+      d.out_addr = decaps_job ? 0 : OUT_AREA + SECOND_JOB * i;
+      d.key_addr = keygen_job ? 0 : K_AREA + 32u * i;
+    }
+    bench.mem->write_bytes(K_AREA, Bytes(64, 0x5A));
+    for (uint32_t i = 0; i < 2; ++i) bench.mem->write_bytes(OUT_AREA + SECOND_JOB * i, Bytes(out_bytes, 0xA5));
+    std::array<SlotImage, KEYSLOTS> slots_before = stores.all();
+    bench.mem->clear_written();
+    size_t log_before = bench.mem->write_log().size();
+    uint16_t count_before = sw.comp_count();
+    std::vector<uint16_t> numbers;
+    for (Descriptor& d : posted) {
+      d.tag = jobs.next_tag();
+      numbers.push_back(sw.post(d));
+    }
+    sw.clear_irq();
+
+    // The lost beat
+    long samples = keygen_job ? 2 * p.k : 2 * p.k + 1;
+    if (lane) {
+      start_slip(Stream::LANE, SAMPLE_LANES * (samples - 1) + LOST_LANE);
+    } else {
+      start_slip(Stream::COEF, LOST_COEF, uint64_t(2 * p.du * p.k));
+    }
+    watch_name = name;
+    irq_before = false;
+    fault_cycle = 0;
+    fault_pulses = 0;
+    aw_first.clear();
+    aw_shown = false;
+    stop_watching = true;
+    size_t words_before = bench.entropy->taken().size();
+    uint64_t doorbell = sw.doorbell();
+    bench.wait_for([&] { return slip_state == Slip::DONE; }, JOB_LIMIT, (name + ": beat of the slip").c_str());
+    TB_CHECK(slip_cycle != 0, "%s: the job made %ld lane beats and %ld v coefficients, the slip needs beat %ld",
+             name.c_str(), lane_beats, coef_beats, slip_beat);
+    if (slip_cycle && lane) {
+      std::printf("%s: lane beat %ld dropped at cycle %lu of the job (cycle %lu), under CBD_SAMPLE %ld of %ld, %ld "
+                  "lane beats ahead of it\n",
+                  name.c_str(), slip_beat, (unsigned long)(slip_cycle - doorbell), (unsigned long)slip_cycle,
+                  samples_at_slip, samples, sample_lanes.empty() ? -1L : sample_lanes.back());
+      TB_CHECK(samples_at_slip == samples && sample_lanes.size() == size_t(samples) &&
+                   sample_lanes.back() == SAMPLE_LANES * (samples - 1),
+               "%s: the lost lane is not under the last CBD_SAMPLE (%ld commands, expected %ld)", name.c_str(),
+               samples_at_slip, samples);
+    }
+    if (slip_cycle && !lane) {
+      std::printf("%s: coefficient %ld of the v PACK (word %lu) dropped at cycle %lu of the job (cycle %lu), PACK "
+                  "%ld, %ld coefficient beats ahead of the PACK\n",
+                  name.c_str(), slip_beat, (unsigned long)pack_word, (unsigned long)(slip_cycle - doorbell),
+                  (unsigned long)slip_cycle, packs_at_slip, coef_before_pack);
+      TB_CHECK(packs_at_slip == p.k + 1, "%s: the v PACK is PACK %ld of the job, expected %d", name.c_str(),
+               packs_at_slip, p.k + 1);
+    }
+
+    expect_fatal(name);
+    size_t words_at_fatal = bench.entropy->taken().size();
+    bench.ticks(QUIET_CYCLES);
+    slip_state = Slip::OFF;
+    stop_watching = false;
+    std::printf("%s: i_seq_fault %s, %ld cycles high in all, %ld lane beats and %ld coefficient beats in all, "
+                "%ld CBD_SAMPLE, %ld CBD_MESSAGE and %ld DMA_PACK commands in all\n",
+                name.c_str(),
+                fault_cycle ? ("first at cycle " + std::to_string(fault_cycle - slip_cycle) + " after the slip").c_str()
+                            : "never high",
+                fault_pulses, lane_beats, coef_total, cbd_samples, cbd_messages, dma_packs);
+    TB_CHECK(lane ? cbd_after_slip == 0 : packs_after_slip == 0,
+             "%s: %ld %s commands after the slip, so a later job ran or the beat was not under the last one",
+             name.c_str(), lane ? cbd_after_slip : packs_after_slip, lane ? "CBD" : "DMA_PACK");
+
+    // No record, no output of either job, and the queued job not started
+    uint32_t status = sw.status();
+    TB_CHECK(DHK_FIELD(status, STATUS_QUEUED) == 0, "%s: STATUS.QUEUED %u in FATAL", name.c_str(),
+             DHK_FIELD(status, STATUS_QUEUED));
+    uint16_t count = sw.comp_count();
+    TB_CHECK(count == count_before, "%s: COMP_COUNT went from %u to %u", name.c_str(), count_before, count);
+    for (size_t i = 0; i < numbers.size(); ++i) {
+      Bytes entry = bench.mem->read_bytes(sw.comp_entry(numbers[i]), DHK_COMP_BYTES);
+      TB_CHECK(entry == Bytes(DHK_COMP_BYTES, 0xEE), "%s: record of descriptor %u written, status %s", name.c_str(),
+               numbers[i], status_name(Record::parse(entry).status));
+    }
+    TB_CHECK(bench.entropy->taken().size() == words_at_fatal, "%s: %zu entropy words taken in FATAL", name.c_str(),
+             bench.entropy->taken().size() - words_at_fatal);
+    for (size_t i = 0; i < posted.size(); ++i) {
+      const Descriptor& d = posted[i];
+      if (d.out_addr) {
+        TB_CHECK(bench.mem->written_in(d.out_addr, out_bytes) == 0, "%s: %zu bytes of %s written for descriptor %u",
+                 name.c_str(), bench.mem->written_in(d.out_addr, out_bytes), keygen_job ? "ek" : "c", numbers[i]);
+      }
+    }
+
+    // K only from a burst whose AWVALID rose by the cycle of the FATAL event
+    for (const auto& txn : job_writes(bench, sw, log_before)) {
+      uint64_t shown = first_aw(txn.addr);
+      bool k_burst = !keygen_job && txn.addr == posted[0].key_addr && txn.len == 1;
+      bool allowed = k_burst && shown && fault_cycle && shown <= fault_cycle;
+      TB_CHECK(allowed, "%s: write burst at 0x%08x (AWVALID at cycle %ld from the FATAL event) after the slip",
+               name.c_str(), txn.addr, fault_cycle ? long(shown) - long(fault_cycle) : -1L);
+      if (allowed) {
+        std::printf("%s: K burst shown %lu cycles before the FATAL event, written under the rule of output commit\n",
+                    name.c_str(), (unsigned long)(fault_cycle - shown));
+      }
+    }
+    // What the job left in memory, against the model
+    if (keygen_job && bench.mem->written_in(posted[0].out_addr, out_bytes) != 0) {
+      SeedDraw draw = draw_seeds(bench.entropy->taken(), words_before, 2);
+      dhk::KeyPair expected = dhk::mlkem_keygen(pset, draw.seeds[0].data(), draw.seeds[1].data());
+      bool same = bench.mem->read_bytes(posted[0].out_addr, out_bytes) == expected.ek;
+      std::printf("%s: the ek written for the job is %s\n", name.c_str(),
+                  same ? "the model's ek" : "not the model's ek");
+    }
+    if (!keygen_job) {
+      Bytes model_k, model_c, k_bar;
+      if (decaps_job) {
+        dhk::DecapsTrace trace;
+        dhk::mlkem_decaps(pset, home.pair.dk, encapsulated.c, &trace);
+        model_k = encapsulated.K;
+        k_bar = trace.K_bar;
+      } else {
+        Bytes m = draw_seeds(bench.entropy->taken(), words_before, 1).seeds[0];
+        dhk::EncapsResult expected = dhk::mlkem_encaps(pset, home.pair.ek, m.data());
+        model_k = expected.K;
+        model_c = expected.c;
+      }
+      if (bench.mem->written_in(posted[0].key_addr, 32) != 0) {
+        Bytes k = bench.mem->read_bytes(posted[0].key_addr, 32);
+        const char* which = k == model_k ? "the model's K" : k == k_bar ? "the model's K-bar" : "not the model's K";
+        std::printf("%s: the K written for the job is %s\n", name.c_str(), which);
+      }
+      if (!decaps_job && bench.mem->written_in(posted[0].out_addr, out_bytes) != 0) {
+        bool same = bench.mem->read_bytes(posted[0].out_addr, out_bytes) == model_c;
+        std::printf("%s: the c written for the job is %s\n", name.c_str(),
+                    same ? "the model's c" : "not the model's c");
+      }
+    }
+
+    // Slots: a KEYGEN target zeroized and empty, every other slot as it was
+    std::array<SlotImage, KEYSLOTS> slots_after = stores.all();
+    uint32_t slot_valid = DHK_FIELD(status, STATUS_SLOT_VALID);
+    for (int s = 0; s < KEYSLOTS; ++s) {
+      const SlotImage& after = slots_after[size_t(s)];
+      std::string why;
+      if (keygen_job && s == KEYGEN_SLOT) {
+        why = after.all_zero() && !after.valid && after.policy == 0 ? "" : "not zeroized and empty, " + after.census();
+      } else {
+        why = slot_same(slots_before[size_t(s)], after, decaps_job && s == DECAPS_SLOT);
+      }
+      TB_CHECK(why.empty(), "%s: slot %d %s", name.c_str(), s, why.c_str());
+      TB_CHECK((slot_valid >> s & 1u) == uint32_t(after.valid), "%s: STATUS.SLOT_VALID bit %d reads %u, the slot %s",
+               name.c_str(), s, slot_valid >> s & 1u, after.valid ? "is valid" : "is empty");
+    }
+    forcing.release();
+
+    // Recovery, and the same kind of job against the model
+    soft_reset(name);
+    if (decaps_job) {
+      TB_CHECK((sw.slot_valid() >> DECAPS_SLOT & 1u) != 0, "%s: slot %d not valid after the soft reset", name.c_str(),
+               DECAPS_SLOT);
+      decaps(name + " DECAPS after the soft reset");
+    } else if (keygen_job) {
+      keygen(pset, name + " KEYGEN after the soft reset");
+    } else {
+      encaps(pset, home.pair.ek, name + " ENCAPS after the soft reset");
+    }
+  }
+
+  void encaps_lost_store_beat() { lost_beat("encaps_lost_store_beat", DHK_OP_ENCAPS, Stream::COEF); }
+  void decaps_lost_lane_last_cbd() { lost_beat("decaps_lost_lane_last_cbd", DHK_OP_DECAPS, Stream::LANE); }
+  void keygen_lost_lane_last_cbd() { lost_beat("keygen_lost_lane_last_cbd", DHK_OP_KEYGEN, Stream::LANE); }
+  void encaps_lost_lane_last_cbd() { lost_beat("encaps_lost_lane_last_cbd", DHK_OP_ENCAPS, Stream::LANE); }
 
   // DRAW WHILE UNSEEDED
   // One cycle of a forced mkeccak draw with the engine idle. No consumer register may load,
@@ -453,26 +823,7 @@ class UnitFaultTest {
     rate.watching = true;
 
     keygen(DHK_PSET_1024, "write_rate KEYGEN");
-
-    dhk::Params p = dhk::params(DHK_PSET_1024);
-    Descriptor d;
-    d.opcode = DHK_OP_ENCAPS;
-    d.pset = DHK_PSET_1024;
-    d.tag = jobs.next_tag();
-    d.in_addr = DK_AREA;
-    d.out_addr = OUT_AREA + 0x10000;
-    d.key_addr = K_AREA + 0x400;
-    bench.mem->write_bytes(d.in_addr, peer.pair.ek);
-    bench.mem->write_bytes(d.out_addr, Bytes(p.ct_bytes, 0xA5));
-    bench.mem->write_bytes(d.key_addr, Bytes(32, 0x5A));
-    size_t words_before = bench.entropy->taken().size();
-    JobResult result = run_limited(d, "write_rate ENCAPS");
-    TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "write_rate: ENCAPS status %s",
-             status_name(result.record.status));
-    Bytes m = draw_seeds(bench.entropy->taken(), words_before, 1).seeds[0];
-    dhk::EncapsResult expected = dhk::mlkem_encaps(DHK_PSET_1024, peer.pair.ek, m.data());
-    TB_CHECK(bench.mem->read_bytes(d.out_addr, p.ct_bytes) == expected.c, "write_rate: c differs from the model");
-    TB_CHECK(bench.mem->read_bytes(d.key_addr, 32) == expected.K, "write_rate: K differs from the model");
+    encaps(DHK_PSET_1024, peer.pair.ek, "write_rate ENCAPS");
     bench.ticks(200);
     rate.watching = false;
 
@@ -502,10 +853,15 @@ class UnitFaultTest {
 
 TOP_TEST(top_unit_faults) {
   UnitFaultTest test(argc, argv);
-  test.bench.plan({"cbd_slip", "rng_unseeded", "rng_unseeded_es_error", "write_rate"});
+  test.bench.plan({"cbd_slip", "rng_unseeded", "rng_unseeded_es_error", "write_rate", "encaps_lost_store_beat",
+                   "decaps_lost_lane_last_cbd", "keygen_lost_lane_last_cbd", "encaps_lost_lane_last_cbd"});
   test.cbd_slip();
   test.rng_unseeded();
   test.rng_unseeded_es_error();
   test.write_rate();
+  test.encaps_lost_store_beat();
+  test.decaps_lost_lane_last_cbd();
+  test.keygen_lost_lane_last_cbd();
+  test.encaps_lost_lane_last_cbd();
   return test.bench.finish();
 }
