@@ -1060,8 +1060,9 @@ Unit faults
 ``top_unit_faults`` checks the internal faults that put the engine in FATAL
 with STATUS.FAULT set, and the write rate of ``dhk_dma``. Three inputs are
 forceable for it, ``i_lane_valid`` of ``dhk_cbd``, ``i_coef_valid`` of
-``dhk_dma`` and ``i_alloc`` of ``dhk_rng``. The testbench reads the driven value of a forced signal by its
-name and the value the unit sees through its ``__VforceRd`` copy, and a case
+``dhk_dma`` and ``i_alloc`` of ``dhk_rng``. The testbench reads the driven
+value of a forced signal by its name and the value the unit sees through its
+``__VforceRd`` copy, and a case
 whose forced signal is missing from the build fails. Every case starts from
 ``i_rst_n`` and the sweep.
 
@@ -1118,15 +1119,19 @@ Lane beats are counted from the doorbell, and the count of CBD_SAMPLE
 commands at ``dhk_cbd`` must agree. A case expects FATAL, STATUS.FAULT and
 IRQ_STATUS.FATAL within 20,000 cycles of the lost beat. For the next 3,000
 cycles it then requires no record for either job, STATUS.QUEUED at zero, no
-entropy word taken and no CBD or PACK command after the lost beat. The c and
-ek buffers must be untouched, and K may be in memory only from a K burst
-whose AWVALID rose no later than the first cycle of ``i_seq_fault`` at
-``dhk_host``. A KEYGEN target, which held an imported key before the job, must
-be zeroized and empty, and every other slot must be as it was, with
+entropy word taken in FATAL and no CBD or PACK command after the lost beat.
+The c and ek buffers must be untouched, and K may be in memory only from a K
+burst whose AWVALID rose no later than the first cycle of ``i_seq_fault`` at
+``dhk_host``. A KEYGEN target, which held an imported key before the job,
+must be zeroized and empty, and every other slot must be as it was, with
 STATUS.SLOT_VALID in agreement. A soft reset must then clear BUSY, FATAL and
-FAULT within 20,000 cycles, and a job of the same opcode must match the model.
-When a stopped job did write K, c or ek, the log says whether the bytes are
-the model's.
+FAULT within 20,000 cycles, and a job of the same opcode must match the
+model. When a stopped job did write K, c or ek, the log says whether the
+bytes are the model's.
+
+A lost lane also leaves the half-rate load of ``dhk_poly`` 16 coefficients
+short, which ``a_load_stream_on_time`` reports. Like every RTL assertion, it
+fails the case.
 
 Formal and structural checks
 ----------------------------
