@@ -197,12 +197,11 @@ class UnitFaultTest {
   Forcing forcing;
   RandRegisters rand_registers;
   WriteRate rate;
-  SignalRef lane_valid, lane_valid_read, alloc_read;  // driven value, and the value dhk_cbd or dhk_rng reads
-  SignalRef unit_en;                                  // o_unit_en of dhk_seq
   KeyslotImage stores;
   // Driven values, and the values dhk_cbd, dhk_dma or dhk_rng read
   SignalRef lane_valid, lane_valid_read, coef_valid, coef_valid_read, alloc_read;
   SignalRef cbd_cmd_valid, cbd_cmd, dma_cmd_valid, dma_cmd, seq_fault;
+  SignalRef unit_en;  // o_unit_en of dhk_seq
   ModelKey home, peer;
 
   // LANE OR COEFFICIENT SLIP
