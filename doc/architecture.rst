@@ -668,6 +668,28 @@ The sequencer therefore raises ``o_ks_stop`` in every DRAIN cycle, and
 ``dhk_keyslot`` ends the load on it and drops every later beat before the
 refresh gadgets. The slot is zeroized by the DISCARD of the clear program.
 
+An abort, a soft reset or FATAL must not let K out after it has taken effect,
+although the request reaches ``dhk_seq`` two cycles later. ``dhk_host``
+therefore drives a stop straight to ``dhk_dma``, registered once, and
+``dhk_dma`` withdraws a K address that has not yet been shown on the port.
+The clear program ends with a DMA_ABORT that zeroes every buffer word which
+took s-hat or z bytes, and ``dhk_dma`` zeroes its whole buffer after reset.
+
+Internal faults
+~~~~~~~~~~~~~~~
+
+The microcode times every unit, so a unit that cannot take a command has
+fallen off the schedule, most likely because a stream beat was lost. Each unit
+drops such a command and pulses ``o_fault``, and ``dhk_rng`` does the same for
+a draw while it holds no completed reseed. ``dhk_seq`` also compares the busy
+of the six units whose work it times with the end of each enable window. Any
+of these stops the job as an error does, and ``dhk_host`` enters FATAL with
+STATUS.FAULT set, so the job writes no record and no output. Every clear
+command is taken in any state and returns its unit to idle, so the clear
+program of a soft reset recovers the engine without ``i_rst_n``. The waits of
+a job that has met a fault end at once, because a unit that dropped a command
+never reports its done.
+
 Decapsulation
 ~~~~~~~~~~~~~
 
