@@ -23,6 +23,13 @@ Failing cases and proofs
   show. ``netlist_check:dhk_poly`` fails check A for the same
   reason (no random input). Its checks B, C and D pass.
 
+* ``cover:c_abort_no_offer`` and ``cover:c_soft_reset_no_offer``: no test
+  places an abort or a soft reset in the output phase of a key-bus job before
+  its offer rises, which leaves only the few cycles between the compute phase
+  and KS_KEY_OUT. The coverage report did not count these two points before,
+  because their labels stand on their own line above the property, and it now
+  reads both forms.
+
 Targets and measurements
 ------------------------
 

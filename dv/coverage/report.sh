@@ -145,8 +145,18 @@ awk -v minimum="$minimum" '
 # Every property written in the bind modules must appear in the counts with at least one hit.
 sources=("$(dirname "$0")"/dhk_cover_*.sv)
 [ -e "${sources[0]}" ] || { echo "coverage: no cover modules in dv/coverage"; exit 1; }
-sed -nE 's/^[[:space:]]*(c_[A-Za-z0-9_]+)[[:space:]]*:[[:space:]]*cover property.*/\1/p' "${sources[@]}" |
-  sort -u > "$out/cover_names.txt"
+# Verible may put the label on its own line above the property, so both forms count.
+awk '
+  { line = $0 }
+  held != "" && line ~ /^[[:space:]]*cover property/ { print held }
+  { held = "" }
+  line ~ /^[[:space:]]*c_[A-Za-z0-9_]+[[:space:]]*:[[:space:]]*cover property/ {
+    sub(/^[[:space:]]*/, "", line); sub(/[[:space:]]*:.*/, "", line); print line
+  }
+  line ~ /^[[:space:]]*c_[A-Za-z0-9_]+[[:space:]]*:[[:space:]]*$/ {
+    held = line; sub(/^[[:space:]]*/, "", held); sub(/[[:space:]]*:.*/, "", held)
+  }
+' "${sources[@]}" | sort -u > "$out/cover_names.txt"
 [ -s "$out/cover_names.txt" ] || { echo "coverage: no cover property found in dv/coverage"; exit 1; }
 # A point that no test reaches yet stays a failure unless dv/known_issues.txt lists it as
 # cover:NAME with its reason.
