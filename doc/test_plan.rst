@@ -1450,8 +1450,9 @@ bugs, each a fault that a named test must catch:
      - the residues of ``dhk_keyslot`` driven with zero
      - ``top_shares``
    * - T03
-     - the fresh bits of the ``dhk_cbd`` gadgets never gated
-     - ``top_encaps``
+     - the fresh bits of the ``dhk_cbd`` gadgets never gated, so a gadget
+       output is left nonzero after CBD_CLEAR (``a_clear_flushes``)
+     - ``cbd``
    * - T04
      - the b operands of the lane compare gadgets never gated
      - ``top_smoke``

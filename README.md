@@ -53,6 +53,13 @@ cycle count.
 - Two unrolled Trivium instances reseeded per job, and a rejection sampler
   for residues (82 entries) and a CBD residue path (108 entries).
 - Per-unit clock enables, so no flop outside `dhk_host` toggles while idle.
+- Internal-fault stop: a command that reaches a busy unit, a draw from
+  `dhk_rng` before a completed reseed, or a unit still busy after its
+  scheduled window stops the job with no output and puts the engine in FATAL
+  with STATUS.FAULT set. A soft reset returns every unit to idle.
+- No K burst starts after an abort, a soft reset or FATAL has taken effect,
+  and no s-hat or z byte stays in an engine buffer outside the keyslots once a
+  stopped job has ended.
 - AXI4-Lite registers, AXI4 128-bit manager with eight reads in flight.
 
 The register map, formats and behaviour at the ports are in
@@ -94,6 +101,7 @@ pass and fail count. A failed stage fails the run. Tests and proofs listed in
 | `make coverage` | the coverage report again from the counts of the last `make test` |
 | `make seq-rom` | regenerates the sequencer microcode table from its generator |
 | `make seq-enables` | prints the enabled cycles of every unit in one job of every program, from the microcode listing |
+| `make seq-stop-bound` | prints the longest time from an abort to the ABORTED record of every program, and the longest stretch without a stopping point, from the microcode listing |
 | `make synth DESIGN=<block>` | ORFS synthesis on ASAP7, timing at both corners, a summary by unit and the gadget instance check (not in CI) |
 | `make pnr DESIGN=<block>` | the stock ORFS flow to a routed block with its checks (not in CI); blocks over 40,000 cells run unit by unit, as `doc/physical.rst` describes |
 | `make gate-reset DESIGN=<block>` | the synthesized netlist from X in Icarus with the ASAP7 cell models; fails on any unknown control output bit after reset, and on a data bit that is unknown while its valid (`syn/gate_reset_pairs.txt`) is not low (not in CI) |
@@ -110,17 +118,17 @@ Build outputs go to `build/`, or to the folder given by `BUILD=`.
 ## Release 1.0
 
 Release 1.0 is not yet met. Every feature of the requirements is built and
-runs in the top-level tests, and no listed case shows data corruption or a
-hang, but a release also passes `make pnr` on every block. On the current SDC
-it passes on `dhk_pams`, `dhk_decode`, `dhk_cbd`, `dhk_poly_engine` (one
-share engine of `dhk_poly`) and three of the four parts of `dhk_rng` (`dhk_trivium`,
-`dhk_rng_consumer`, `dhk_rng_residue`). `dhk_host`
-and `dhk_seq` passed on older sources and the earlier SDC, and both have
-changed since. The other blocks have not finished a layout on the current
-sources. Two weaknesses that software can see remain listed: a K burst may
-still be written when an abort is accepted in the three cycles before it,
-and a stopped IMPORT can leave s-hat or z words unmasked in the `dhk_dma`
-buffer until the next load (see the known issues).
+runs in the top-level tests, and no listed case shows data corruption, a hang
+or a masking fault, but a release also passes `make pnr` on every block, and
+the synthesis, netlist and gate-level figures must come from the release
+sources. On the current sources `make pnr` passes for `dhk_host`,
+`dhk_mkeccak_share` (one share domain of `dhk_mkeccak`), `dhk_poly_engine`
+(one share engine of `dhk_poly`) and three of the four parts of `dhk_rng`
+(`dhk_trivium`, `dhk_rng_consumer`, `dhk_rng_residue`). `dhk_pams`,
+`dhk_decode` and `dhk_cbd` passed on the sources before the internal-fault
+stop, which changed their command logic. `dhk_dma`, `dhk_seq`, `dhk_xof`,
+`dhk_keyslot` and `dhk_rng_cbd` have no finished layout on the current
+sources (see the known issues).
 
 ## Measured results
 
