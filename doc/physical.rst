@@ -609,15 +609,25 @@ wall times, and the cores used are given with them.
      - DRC
      - run time, peak memory
    * - dhk_host
-     - older sources, earlier SDC
-     - 10,502
-     - 44.7 %
-     - 56.7
-     - 199.7, 373.8
-     - 47.9, 21.1
+     - 7288659, current SDC
+     - 9,356
+     - 42.0 %
+     - 56.6
+     - 262.1, 377.0
+     - 53.7, 37.5
      - 0
      - 0
-     - 32 min on 2 cores
+     - 23 min on 2 cores, 3.6 GB
+   * - dhk_mkeccak_share
+     - f9c5f6c, current SDC
+     - 20,706
+     - 40.6 %
+     - 83.3
+     - 332.7, 855.6
+     - 96.5, 38.6
+     - 0
+     - 0
+     - 108 min on 2 cores, 7.6 GB
    * - dhk_seq
      - older sources, earlier SDC
      - 5,186
@@ -629,7 +639,7 @@ wall times, and the cores used are given with them.
      - 0
      - about 2 h on 3 cores
    * - dhk_pams
-     - a07c194 or later, current SDC
+     - a07c194 or later, current SDC, before the internal-fault stop
      - 20,786
      - 43.3 %
      - 86.4
@@ -639,7 +649,7 @@ wall times, and the cores used are given with them.
      - 0
      - 79 min on 3 cores, 7.5 GB
    * - dhk_decode
-     - a07c194 or later, current SDC
+     - a07c194 or later, current SDC, before the internal-fault stop
      - 13,257
      - 43.2 %
      - 71.7
@@ -689,7 +699,7 @@ wall times, and the cores used are given with them.
      - 0
      - 98 min on 4 cores, of which about 25 min stopped, 7.1 GB
    * - dhk_cbd
-     - f7465c0, current SDC
+     - f7465c0, current SDC, before the internal-fault stop
      - 21,831
      - 41.1 %
      - about 86
@@ -702,31 +712,38 @@ wall times, and the cores used are given with them.
 Instances are counted without fill cells, and every die is square. "Older sources" are
 sources from before the record take of dhk_host and before the link of the CBD and lane
 draw windows in the microcode of dhk_seq. The earlier SDC timed the ports from the ideal
-clock edge. The files of the dhk_rng parts and of dhk_poly_engine have changed since their
-commits in comments only, and so have those of dhk_pams and dhk_decode since a07c194.
-dhk_cbd_pkg has gained the CBD_CLEAR code since f7465c0.
+clock edge. The files of the dhk_rng parts, of dhk_poly_engine and of dhk_mkeccak_share
+have changed since their commits in comments at most, and their packages only by
+constants that they do not read. dhk_host has changed since 7288659 in no line. The
+internal-fault stop changed the command logic of dhk_pams, dhk_decode and dhk_cbd after
+their layouts, so those three rows are not on the current sources.
+
+dhk_rng_cbd did not finish. Its global route left +24.1 ps of setup and +30.2 ps of hold
+slack on 29,252 instances, and detailed routing ended its first pass with 31,581
+violations after 43 minutes on 2 cores, so the run was stopped in the second pass. The
+block is the densest in wiring of the four parts, because of the 144-bit chunk shifter
+that feeds its buffer.
 
 Worst setup path at WC of each layout:
 
-================  ==========================================================================
-Block             Worst setup path at WC
-================  ==========================================================================
-dhk_host          retire pointer to o_dma_clk_en
-dhk_seq           i_dma_status through the stop decision to o_job_done (feedthrough), at
-                  1,477 ps against the 1,500 ps that the output budget leaves
-dhk_pams          i_code into the interval bound products of the lane (u_lane.prod_lo_r)
-dhk_decode        i_rst_n through the reset buffer tree into the message register
-dhk_trivium       state into o_stream
-dhk_rng_consumer  i_load into the dhk_pams register
-dhk_rng_residue   i_pop through the dry test to o_underflow (feedthrough)
-dhk_poly_engine   i_ctl into the pre-stage register of a butterfly (u_bf0.pre_a_r)
-dhk_cbd           i_res_underflow into the refresh of the second B2A multiply
-================  ==========================================================================
+=================  ==========================================================================
+Block              Worst setup path at WC
+=================  ==========================================================================
+dhk_host           i_rst_n to o_axil_arready (feedthrough)
+dhk_mkeccak_share  i_absorb_lane into the state register
+dhk_seq            i_dma_status through the stop decision to o_job_done (feedthrough), at
+                   1,477 ps against the 1,500 ps that the output budget leaves
+dhk_pams           i_code into the interval bound products of the lane (u_lane.prod_lo_r)
+dhk_decode         i_rst_n through the reset buffer tree into the message register
+dhk_trivium        state into o_stream
+dhk_rng_consumer   i_load into the dhk_pams register
+dhk_rng_residue    i_pop through the dry test to o_underflow (feedthrough)
+dhk_poly_engine    i_ctl into the pre-stage register of a butterfly (u_bf0.pre_a_r)
+dhk_cbd            i_res_underflow into the refresh of the second B2A multiply
+=================  ==========================================================================
 
 On the current SDC only dhk_poly_engine needed hold buffers in clock tree synthesis (45).
-dhk_host and dhk_seq, on the earlier SDC, took 1,178 and 488. The worst hold path of
-dhk_host at BC runs from i_desc into an entry of the job queue, and its antenna check
-after routing reported no violation. dhk_host (763 ports) and dhk_rng_consumer (1,682
+dhk_seq, on the earlier SDC, took 488. dhk_host (763 ports) and dhk_rng_consumer (1,682
 port bits on 1,820 pin slots of its edge) are limited by their pins rather than their
 cells.
 

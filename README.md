@@ -132,9 +132,16 @@ sources (see the known issues).
 
 ## Measured results
 
-Each figure names the make target whose run produced it. The figures of `make synth`, `make netlist-check` and `make gate-reset` of `dhk_top`, `dhk_keyslot`, `dhk_seq` and `dhk_xof`, and those of `make gate-top`, come from the sources of commit 69e68cb. The other units ran on commit 8546086, and `dhk_rng` and the two layout parts on the sources the physical notes give. The review fixes merged after commit 69e68cb (the record take of `dhk_host`, the buffer scrub of `dhk_dma` and the word split of `dhk_top`, the stop rules of `dhk_seq`, the key register of `dhk_keyslot`, the abort and draw rules of `dhk_rng`) are in none of these netlists. Test figures come from
-the fixed seeds in `dv/tests/cases/seeds.txt`, with the memory model at 100
-cycles of latency.
+Each figure names the make target whose run produced it. The test, coverage,
+proof and mutant figures come from `.ci/run` on the sources of this
+release candidate, with the memory model at 100 cycles of latency and the
+fixed seeds of `dv/tests/cases/seeds.txt`. The layout figures name their
+sources in the physical notes. The figures of `make synth`, `make
+netlist-check`, `make gate-reset` and `make gate-top` were not measured on
+these sources. They come from commit 69e68cb (`dhk_top`, `dhk_keyslot`,
+`dhk_seq`, `dhk_xof`, and `make gate-top`) and commit 8546086 (the other
+units), and none of those netlists holds the review fixes since then or the
+internal-fault stop.
 
 | figure | target | result | measured by |
 |---|---|---|---|
@@ -142,51 +149,53 @@ cycles of latency.
 | ML-KEM-512 and -1024 DECAPS, cycles | | 9,953 and 18,654 | `make test` (`top_decaps`) |
 | cycle spread across keys and valid or altered ciphertexts | zero | zero at every set | `make test` (`top_decaps`) |
 | K against the model and OpenSSL, valid and one-bit-altered u and v | equal | equal | `make test` (`top_decaps`, `top_smoke`) |
-| KEYGEN at 512, 768 and 1024, cycles, spread over five seeds | | 7,120, 9,985 and 14,056, zero spread | `make test` (`top_keygen`) |
-| ENCAPS at 512, 768 and 1024, cycles (memory policy), spread over four ek and m | | 8,317, 11,451 and 15,595, zero spread | `make test` (`top_encaps`) |
+| KEYGEN at 512, 768 and 1024, cycles, spread over five seeds | | 7,096, 9,949 and 14,008, zero spread | `make test` (`top_keygen`) |
+| ENCAPS at 512, 768 and 1024, cycles (memory policy), spread over four ek and m | | 8,294, 11,418 and 15,547, zero spread | `make test` (`top_encaps`) |
 | ek of KEYGEN against the model, imported by OpenSSL | equal | equal at every set | `make test` (`top_keygen`) |
 | c and K of ENCAPS against the model, c decapsulated by OpenSSL | equal | equal at every set | `make test` (`top_encaps`) |
 | ML-KEM-768 DECAPS, fresh bits loaded, counted at each consumer and by `dhk_rng` | under 3,000,000 | 2,797,088 (equal counts) | `make test` (`top_decaps`) |
 | unit clock-enable cycles against the table of every program | equal | equal | `make test` (`top_enables`, `top_decaps`) |
 | bit toggles outside `dhk_host` over 10,000 idle cycles | zero | zero | `make test` (`top_decaps`) |
-| gadget instances under the fresh-draw rule (no operand change under a held draw, no nonzero b operand under gated fresh bits) in every top-level test | all | 281 of 281 HPC2 AND, 6 of 6 arithmetic multiply, 1 of 1 arithmetic refresh, 1 of 1 Boolean refresh; fires in no case | `make test` (every top-level test) |
+| gadget instances under the fresh-draw rule (no operand change under a held draw, no nonzero b operand under gated fresh bits) in every top-level test | all | 281 of 281 HPC2 AND, 6 of 6 arithmetic multiply, 1 of 1 arithmetic refresh, 1 of 1 Boolean refresh; fires in no case outside the forced lost-beat windows of `top_unit_faults` | `make test` (every top-level test) |
 | single-share chi-square (s-hat after refresh, m', CBD outputs, K shares) | below threshold at 0.001 overall | pass | `make test` (`top_shares`) |
 | joint chi-square of every pair of shares (s-hat after refresh, m', CBD outputs, K shares) for two fixed secrets, and the two secrets against each other | below threshold at 0.001 overall | pass, 54 of 54 tests | `make test` (`top_share_pairs`) |
 | fault matrix, resets, entropy and XOF errors, stops across every job, requests that meet on one resource, and the random job mix | pass | pass: `top_faults` 134 of 134, `top_stops` 128 of 128, `top_meet` 36 of 36, `top_stop_edges` 17 of 17, `top_reset` 23 of 23, `top_entropy_errors` 20 of 20, `top_import_errors` 39 of 39, `top_replay`, 39 batches of `top_random` and 35 of `top_random_b` | `make test` (`top_faults`, `top_stops`, `top_meet`, `top_stop_edges`, `top_reset`, `top_entropy_errors`, `top_import_errors`, `top_replay`, `top_random`, `top_random_b`) |
+| abort and soft reset swept over every cycle from 12 before the first AWVALID of the K burst to that of the record, DECAPS and ENCAPS at every set: K whole exactly when its AWVALID came by the stop, records, IRQ_STATUS, slots | pass | pass, 1,428 points (36 failed before the stop path to `dhk_dma`) | `make test` (`top_kstop`) |
+| internal faults: a lost CBD lane beat, a lost store beat, lost lane beats under the last CBD run of DECAPS, ENCAPS and KEYGEN, draws before a completed reseed; FATAL with STATUS.FAULT, no record or output, recovery by soft reset | pass | pass, 7 of 7 cases | `make test` (`top_unit_faults`) |
+| write bursts with WREADY held high, KEYGEN and ENCAPS at 1024 | one beat a cycle | one beat a cycle in every burst (12 of 17 bursts had gaps before) | `make test` (`top_unit_faults:write_rate`, `dma`) |
+| abort in the first cycle of the longest stretch without a stopping point, every program at every set, cycles to the ABORTED record | within the bound of the interface specification | within it at every program | `make test` (`top_stop_bound`) |
 | statements of the interface specification checked from the ports alone (register access rules, EXOKAY and single-beat errors, unused descriptor fields, buffers and rings at the top of memory, FATAL and soft-reset registers, interrupt timing) | pass | pass: `top_spec` 38 of 38 | `make test` (`top_spec`) |
 | further statements of the interface specification checked from the ports alone (register field widths, geometry in use, split writes, unused fields, port order of queued jobs, EK_MODULUS input reads, entropy errors and a slow source, register timing of DESC_HEAD and records, latency per program, soft reset and `i_rst_n` out of FATAL) | pass | pass: `top_spec_b` 18 of 18 | `make test` (`top_spec_b`) |
-| no z word of an IMPORT left in any register or RAM outside `dhk_keyslot` after the job, after a ZEROIZE and after a soft reset | none found | none found, `top_scrub` 5 of 5 | `make test` (`top_scrub`) |
-| random job mix on 79 further seeds (24,050 jobs, 300 aborts, 194 soft resets, 118.6 million cycles) | pass | pass, no data corruption, hang or assertion firing, on sources before the review fixes of commit 5e15012; on those sources the first 12 seeds were run again and pass, the other 67 were not | the seeds of `dv/tests/cases/soak_seeds.txt`, each run alone as `make soak` runs it |
+| no s-hat or z word of an IMPORT in any register or RAM outside `dhk_keyslot` after the job, a ZEROIZE, a soft reset, and IMPORTs stopped by a read error, HASH_MISMATCH, an abort, a soft reset, FATAL or `i_rst_n` in the load and stream of both secret parts at every set | none found | none found, `top_scrub` 71 of 71 (48 failed before the buffer wipe) | `make test` (`top_scrub`) |
+| random job mix on the 79 seeds of `dv/tests/cases/soak_seeds.txt` | pass | not run on these sources | `make soak` |
 | lane gadgets and fresh bits a coefficient | at most 40 and 120 | 39 and 117 (decoder 38 and 114) | `make test` (`lane`, `pams`, `decode`) |
 | masked Keccak-f, cycles and fresh bits a permutation | | 264 and 115,200 | `make test` (`mkeccak`) |
 | NTT, inverse NTT and product, cycles | | 460, 460 and 273 | `make test` (`poly_engine`) |
-| tests | all pass or listed | 789 passed, 0 failed, none listed | `make test` |
-| line and branch coverage of `rtl/` | 90% | 99.9% of lines (1,773 of 1,775), 99.7% of branches (1,167 of 1,170) | `make test` |
-| test-plan cover points hit | all | 92 of 92 | `make test` |
+| tests | all pass or listed | 2,341 passed, 0 failed, none listed | `make test` |
+| line and branch coverage of `rtl/` | 90% | 99.9% of lines (1,815 of 1,817), 99.8% of branches (1,206 of 1,208) | `make test` |
+| test-plan cover points hit | all | 111 of 113; `c_abort_no_offer` and `c_soft_reset_no_offer` not hit (listed) | `make test` |
 | lane and message decoding proofs | proved | proved in composed parts (`lane` tasks `compare`, `stages`, `decode`; lemmas `lane_error`, `lane_window`, `lane_interval`); the single end-to-end property is undecided in 900 s and kept in `dv/formal/long` | `make formal` |
 | sequencer miter | | proved unbounded by k-induction | `make formal` (`seq_miter`) |
-| unit miters of `dhk_dma`, `dhk_keyslot`, `dhk_poly`, `dhk_xof`, `dhk_rng` (two copies, shared port timing, free data in each, every valid, ready, done, busy and error output equal) | | proved unbounded by k-induction at depth 4 | `make formal` (`*_miter`) |
+| unit miters of `dhk_dma`, `dhk_keyslot`, `dhk_poly`, `dhk_xof`, `dhk_rng` (two copies, shared port timing, free data in each, every valid, ready, done, busy, fault and error output equal) | | proved unbounded by k-induction at depth 4 | `make formal` (`*_miter`) |
 | unit miters of `dhk_cbd`, `dhk_mkeccak`, `dhk_decode`, `dhk_pams` | | proved unbounded by k-induction at depth 2 | `make formal` (`*_miter`) |
 | engine handshakes independent of keys and ciphertexts | | composition of the unit miters and `seq_miter` through the top-level wiring, argued in the formal notes, not machine-checked; rests on named assumptions | `doc/formal.rst` |
-| engine miter, two `dhk_top` copies with their own keys, ciphertexts, entropy and RAM contents | | bounded to depth 8 (four cycles after reset), pass; inside the reset sweep, so no job falls in the bound | `make formal` (`top_miter`) |
+| engine miter, two `dhk_top` copies with their own keys, ciphertexts, entropy and RAM contents | | bounded to depth 8 (the reset cycle and three cycles after it), pass; inside the reset sweep, so no job falls in the bound | `make formal` (`top_miter`) |
 | `dhk_host` abort: every descriptor taken before an abort completes as ABORTED | proved | proved unbounded by k-induction at depth 4 | `make formal` (`host_abort` task `wrap`) |
 | all proofs of `make formal` | proved | 33 of 33 proved (every task and lemma) | `make formal` |
 | mutants of 30 drawn | at most 2 waived | 27 killed (M24 proved equivalent by eqy), 2 waived as equivalent (M17, M18), 0 survived, 0 unusable; deliberate test bugs 8 of 8 caught | `make mutants` (in `.ci/run`) |
-| `.ci/run` on eight cores | 30 minutes | 10 minutes 37 s on a clean clone with an empty HOME, with the two layouts of the machine stopped for the run; the mutant stage took 1,532 CPU-s and the top-level test runs 995 CPU-s | `.ci/run` |
+| `.ci/run` on eight cores | 30 minutes | CI_TIME | `.ci/run` |
 | setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +538.7 ps; `dhk_rng` alone +112.9 ps | `make synth DESIGN=<block>` |
 | hold slack at the fast corner, before placement | | `dhk_top` +1.6 ps | `make synth DESIGN=dhk_top` |
 | whole engine, cells, area and macros | | 389,212 cells, 69,194 µm², 46 macros | `make synth DESIGN=dhk_top` |
 | gadget instances kept through synthesis | equal to the RTL | equal (281 HPC2 AND, 1 arithmetic refresh, 6 arithmetic multiply, 1 Boolean refresh, 12 share gates) | `make synth DESIGN=dhk_top` |
 | netlist query on `dhk_top`: random-bit fan-out (A), output-share cones (B), share cones of every cell (C), gadget count (D) | pass | pass (1,159 random bits, 289 gadgets, 9 unmask gates) | `make netlist-check DESIGN=dhk_top` |
 | netlist query per unit | pass | pass on `dhk_keyslot`, `dhk_cbd`, `dhk_mkeccak`, `dhk_decode`, `dhk_pams`; `dhk_poly` passes B to D; `dhk_rng`, `dhk_xof`, `dhk_seq`, `dhk_host` and `dhk_dma` have nothing to check (listed) | `make netlist-check` |
-| layout of `dhk_host` on older sources and the earlier SDC (its RTL has changed since): unrouted nets, router DRC, setup and hold WNS at WC and BC | routed, no DRC, no negative slack | 0, 0, setup +199.7 and +373.8 ps, hold +47.9 and +21.1 ps | `make pnr DESIGN=dhk_host` |
-| layout of `dhk_seq`, the same figures, on older sources and the earlier SDC (its RTL has changed since) | routed, no DRC, no negative slack | 0, 0, setup +23.1 and +281.2 ps, hold +14.6 and +13.1 ps | `make pnr DESIGN=dhk_seq` |
-| layout of `dhk_pams`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +333.7 and +976.6 ps, hold +34.4 and +17.0 ps (third attempt; the first two failed in clock tree synthesis on input hold, best -128.6 ps) | `make pnr DESIGN=dhk_pams` |
-| layout of `dhk_decode`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +776.3 and +1,127.4 ps, hold +37.2 and +22.5 ps | `make pnr DESIGN=dhk_decode` |
+| layout of `dhk_host`: unrouted nets, router DRC, setup and hold WNS at WC and BC | routed, no DRC, no negative slack | 0, 0, setup +262.1 and +377.0 ps, hold +53.7 and +37.5 ps | `make pnr DESIGN=dhk_host` |
+| layout of `dhk_mkeccak_share` (one of the three share domains of `dhk_mkeccak`), the same figures | routed, no DRC, no negative slack | 0, 0, setup +332.7 and +855.6 ps, hold +96.5 and +38.6 ps | `make pnr DESIGN=dhk_mkeccak_share FILELIST=dhk_mkeccak` |
 | layout of `dhk_trivium`, `dhk_rng_consumer` and `dhk_rng_residue` (parts of `dhk_rng`), the same figures | routed, no DRC, no negative slack | 0, 0 each; setup +165.4 and +891.6, +667.3 and +1,118.3, +77.7 and +287.0 ps; hold +45.3 and +32.8, +82.6 and +47.1, +43.7 and +32.9 ps | `make pnr DESIGN=<part> FILELIST=dhk_rng` |
 | layout of `dhk_poly_engine` (one of the three share engines of `dhk_poly`), the same figures | routed, no DRC, no negative slack | 0, 0, setup +181.3 and +887.8 ps, hold +40.7 and +8.2 ps | `make pnr DESIGN=dhk_poly_engine FILELIST=dhk_poly` |
-| layout of `dhk_cbd`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +139.8 and +859.9 ps, hold +38.5 and +24.1 ps | `make pnr DESIGN=dhk_cbd` |
-| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_xof`, `dhk_keyslot`, `dhk_dma`, `dhk_mkeccak_share` and `dhk_rng_cbd` have no finished layout on the current sources, and `dhk_host` and `dhk_seq` none since their last changes (physical notes) | `make pnr` |
+| layout of `dhk_pams`, `dhk_decode` and `dhk_cbd` on the sources before the internal-fault stop, which changed their command logic | routed, no DRC, no negative slack | 0, 0 each; setup +333.7 and +976.6, +776.3 and +1,127.4, +139.8 and +859.9 ps; hold +34.4 and +17.0, +37.2 and +22.5, +38.5 and +24.1 ps | `make pnr DESIGN=<block>` |
+LAYOUT_OTHER
 | control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` | `make gate-reset` |
 | top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 17 minutes to build and run | `make gate-top` |
 
