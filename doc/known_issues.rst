@@ -6,10 +6,9 @@ test case that fails on the design as it stands, or a weakness found by review
 or by an assertion. Failing cases stay in the suite and are listed one per line
 as ``test:case`` in ``dv/known_issues.txt``, which keeps them from failing CI.
 
-Release 1.0 is not yet met. A release passes make pnr for every block, and on the
-current sources and SDC only ``dhk_pams``, ``dhk_decode``, ``dhk_cbd``,
-``dhk_poly_engine``, ``dhk_trivium``, ``dhk_rng_consumer`` and ``dhk_rng_residue`` have passed it. No listed case shows
-data corruption or a hang.
+Release 1.0 is not yet met. A release passes make pnr for every block on the
+release sources, and its synthesis, netlist and gate-level figures come from
+those sources. No listed case shows data corruption, a hang or a masking fault.
 
 Failing cases and proofs
 ------------------------
@@ -33,16 +32,19 @@ Failing cases and proofs
 Targets and measurements
 ------------------------
 
-* make pnr passes on the current sources and SDC for ``dhk_pams``,
-  ``dhk_decode``, ``dhk_cbd``, ``dhk_poly_engine``, ``dhk_trivium``,
-  ``dhk_rng_consumer`` and ``dhk_rng_residue``. ``dhk_pams`` passed on its
-  third attempt, after the first two failed in clock tree synthesis on input
-  hold (best WNS -128.6 ps). ``dhk_host`` and ``dhk_seq`` passed on older
-  sources and the earlier SDC, and both changed since (the record take of
-  ``dhk_host``, the abort and EK_MODULUS rules of ``dhk_seq``). ``dhk_xof``,
-  ``dhk_keyslot``, ``dhk_dma``, ``dhk_mkeccak_share`` and ``dhk_rng_cbd`` have
-  no finished layout on the current sources. No block has failed two attempts
-  on the current SDC, so none is listed as a miss.
+* make pnr passes on the current sources and SDC for ``dhk_host``,
+  ``dhk_mkeccak_share``, ``dhk_poly_engine``, ``dhk_trivium``,
+  ``dhk_rng_consumer`` and ``dhk_rng_residue``. ``dhk_pams``, ``dhk_decode``
+  and ``dhk_cbd`` passed before the internal-fault stop changed their command
+  logic, and must be laid out again. ``dhk_pams`` passed on its third
+  attempt, after the first two failed in clock tree synthesis on input hold
+  (best WNS -128.6 ps). ``dhk_seq`` passed only on older sources and the
+  earlier SDC. ``dhk_dma``, ``dhk_seq``, ``dhk_xof`` and ``dhk_keyslot`` have
+  no finished layout on the current sources. ``dhk_rng_cbd`` has not finished
+  in two runs: the last left 31,581 violations after the first pass of
+  detailed routing (+24.1 ps setup after global routing) and was stopped in
+  the second. No block has failed two finished attempts on the current SDC,
+  so none is listed as a miss.
   ``dhk_rng`` (93,427 cells) and ``dhk_mkeccak`` (87,013 cells) are past
   40,000 cells. ``dhk_mkeccak`` is laid out by one share domain
   (``dhk_mkeccak_share``) and ``dhk_rng`` by four parts of its own RTL. About
@@ -56,8 +58,10 @@ Targets and measurements
   sources of commit 69e68cb. ``dhk_rng`` and its parts ran after the keystream
   steering, and the other units on commit 8546086. The review fixes merged
   after commit 69e68cb (``dhk_host``, ``dhk_dma``, ``dhk_seq``,
-  ``dhk_keyslot``, ``dhk_rng`` and the word split of ``dhk_top``) are in none
-  of these netlists. The synthesis figures of the layout parts
+  ``dhk_keyslot``, ``dhk_rng`` and the word split of ``dhk_top``) and the
+  internal-fault stop, which touches every unit, are in none of these
+  netlists. The random soak over ``dv/tests/cases/soak_seeds.txt`` was not run
+  on the current sources. The synthesis figures of the layout parts
   ``dhk_poly_engine`` and ``dhk_mkeccak_share`` are from older sources.
 * The claim that every handshake is independent of keys and ciphertexts is a
   composition on paper (formal notes) of the unit miters and ``seq_miter``, not
