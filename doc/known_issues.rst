@@ -40,11 +40,14 @@ Targets and measurements
   attempt, after the first two failed in clock tree synthesis on input hold
   (best WNS -128.6 ps). ``dhk_seq`` passed only on older sources and the
   earlier SDC. ``dhk_dma``, ``dhk_seq``, ``dhk_xof`` and ``dhk_keyslot`` have
-  no finished layout on the current sources. ``dhk_rng_cbd`` has not finished
-  in two runs: the last left 31,581 violations after the first pass of
-  detailed routing (+24.1 ps setup after global routing) and was stopped in
-  the second. No block has failed two finished attempts on the current SDC,
-  so none is listed as a miss.
+  no finished layout on the current sources. ``dhk_rng_cbd`` is listed as a miss
+  after two attempts that did not finish. Its best figures are +24.1 ps of
+  setup and +30.2 ps of hold slack after global routing and 31,581 router
+  violations after the first pass of detailed routing, where the run was
+  stopped. Its routing is limited by the wiring of the 144-bit chunk shifter
+  that feeds its buffer, so a further attempt needs that shifter split by a
+  pipeline stage or the part split in two. No other block has failed two
+  attempts on the current SDC.
   ``dhk_rng`` (93,427 cells) and ``dhk_mkeccak`` (87,013 cells) are past
   40,000 cells. ``dhk_mkeccak`` is laid out by one share domain
   (``dhk_mkeccak_share``) and ``dhk_rng`` by four parts of its own RTL. About

@@ -126,9 +126,10 @@ sources. On the current sources `make pnr` passes for `dhk_host`,
 (one share engine of `dhk_poly`) and three of the four parts of `dhk_rng`
 (`dhk_trivium`, `dhk_rng_consumer`, `dhk_rng_residue`). `dhk_pams`,
 `dhk_decode` and `dhk_cbd` passed on the sources before the internal-fault
-stop, which changed their command logic. `dhk_dma`, `dhk_seq`, `dhk_xof`,
-`dhk_keyslot` and `dhk_rng_cbd` have no finished layout on the current
-sources (see the known issues).
+stop, which changed their command logic. `dhk_dma`, `dhk_seq`, `dhk_xof` and
+`dhk_keyslot` have no finished layout on the current sources, and
+`dhk_rng_cbd` is listed as a miss after two unfinished attempts (see the
+known issues).
 
 ## Measured results
 
