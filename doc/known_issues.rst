@@ -44,9 +44,7 @@ Targets and measurements
   after two attempts that did not finish. Its best figures are +24.1 ps of
   setup and +30.2 ps of hold slack after global routing and 31,581 router
   violations after the first pass of detailed routing, where the run was
-  stopped. Its routing is limited by the wiring of the 144-bit chunk shifter
-  that feeds its buffer, so a further attempt needs that shifter split by a
-  pipeline stage or the part split in two. No other block has failed two
+  stopped. Where the congestion comes from was not analysed. No other block has failed two
   attempts on the current SDC.
   ``dhk_rng`` (93,427 cells) and ``dhk_mkeccak`` (87,013 cells) are past
   40,000 cells. ``dhk_mkeccak`` is laid out by one share domain

@@ -720,9 +720,8 @@ their layouts, so those three rows are not on the current sources.
 
 dhk_rng_cbd did not finish. Its global route left +24.1 ps of setup and +30.2 ps of hold
 slack on 29,252 instances, and detailed routing ended its first pass with 31,581
-violations after 43 minutes on 2 cores, so the run was stopped in the second pass. The
-block is the densest in wiring of the four parts, because of the 144-bit chunk shifter
-that feeds its buffer.
+violations after 43 minutes on 2 cores, so the run was stopped in the second pass. Where
+its congestion comes from was not analysed.
 
 Worst setup path at WC of each layout:
 
