@@ -1294,19 +1294,19 @@ memory model at 100 cycles of latency:
      - measured by
    * - tests
      - all pass or listed
-     - 789 passed, 0 failed, none listed
+     - 2,341 passed, 0 failed, none listed
      - ``make test``
    * - line coverage of ``rtl/``
      - 90 %
-     - 99.9 % (1,773 of 1,775 points)
+     - 99.9 % (1,815 of 1,817 points)
      - ``make test``, ``make coverage``
    * - branch coverage of ``rtl/``
      - 90 %
-     - 99.7 % (1,167 of 1,170 points)
+     - 99.8 % (1,206 of 1,208 points)
      - ``make test``, ``make coverage``
    * - cover properties hit
      - every one
-     - 92 of 92
+     - 111 of 113, two listed as not reached
      - ``make test``, ``make coverage``
 
 .. list-table::
@@ -1334,7 +1334,13 @@ memory model at 100 cycles of latency:
    * - ``top_stop_edges``
      - 17 of 17
    * - ``top_scrub``
-     - 5 of 5
+     - 71 of 71
+   * - ``top_kstop``
+     - 1,456 of 1,456
+   * - ``top_stop_bound``
+     - 14 of 14
+   * - ``top_unit_faults``
+     - 8 of 8
    * - ``top_share_pairs``
      - 54 of 54 chi-square tests
    * - ``top_random``, ``top_random_b``
