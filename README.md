@@ -184,7 +184,7 @@ internal-fault stop.
 | `dhk_host` abort: every descriptor taken before an abort completes as ABORTED | proved | proved unbounded by k-induction at depth 4 | `make formal` (`host_abort` task `wrap`) |
 | all proofs of `make formal` | proved | 33 of 33 proved (every task and lemma) | `make formal` |
 | mutants of 30 drawn | at most 2 waived | 27 killed (M24 proved equivalent by eqy), 2 waived as equivalent (M17, M18), 0 survived, 0 unusable; deliberate test bugs 8 of 8 caught | `make mutants` (in `.ci/run`) |
-| `.ci/run` on eight cores | 30 minutes | CI_TIME | `.ci/run` |
+| `.ci/run` on eight cores | 30 minutes | 11 minutes 21 s on a clean clone with an empty HOME, with two layouts running on the machine; the mutant stage took 1,228 CPU-s and the top-level test runs 944 CPU-s | `.ci/run` |
 | setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +538.7 ps; `dhk_rng` alone +112.9 ps | `make synth DESIGN=<block>` |
 | hold slack at the fast corner, before placement | | `dhk_top` +1.6 ps | `make synth DESIGN=dhk_top` |
 | whole engine, cells, area and macros | | 389,212 cells, 69,194 µm², 46 macros | `make synth DESIGN=dhk_top` |
@@ -196,7 +196,7 @@ internal-fault stop.
 | layout of `dhk_trivium`, `dhk_rng_consumer` and `dhk_rng_residue` (parts of `dhk_rng`), the same figures | routed, no DRC, no negative slack | 0, 0 each; setup +165.4 and +891.6, +667.3 and +1,118.3, +77.7 and +287.0 ps; hold +45.3 and +32.8, +82.6 and +47.1, +43.7 and +32.9 ps | `make pnr DESIGN=<part> FILELIST=dhk_rng` |
 | layout of `dhk_poly_engine` (one of the three share engines of `dhk_poly`), the same figures | routed, no DRC, no negative slack | 0, 0, setup +181.3 and +887.8 ps, hold +40.7 and +8.2 ps | `make pnr DESIGN=dhk_poly_engine FILELIST=dhk_poly` |
 | layout of `dhk_pams`, `dhk_decode` and `dhk_cbd` on the sources before the internal-fault stop, which changed their command logic | routed, no DRC, no negative slack | 0, 0 each; setup +333.7 and +976.6, +776.3 and +1,127.4, +139.8 and +859.9 ps; hold +34.4 and +17.0, +37.2 and +22.5, +38.5 and +24.1 ps | `make pnr DESIGN=<block>` |
-LAYOUT_OTHER
+| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_dma`, `dhk_seq`, `dhk_xof` and `dhk_keyslot` have no finished layout on the current sources; `dhk_rng_cbd` is a miss after two unfinished attempts (+24.1 ps setup after global routing, 31,581 router violations after the first detailed pass) | `make pnr` |
 | control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` | `make gate-reset` |
 | top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 17 minutes to build and run | `make gate-top` |
 
