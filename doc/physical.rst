@@ -629,15 +629,15 @@ wall times, and the cores used are given with them.
      - 0
      - 108 min on 2 cores, 7.6 GB
    * - dhk_seq
-     - older sources, earlier SDC
-     - 5,186
-     - 43.4 %
-     - 39.8
-     - 23.1, 281.2
-     - 14.6, 13.1
+     - 7cb7ddb, current SDC
+     - 4,980
+     - 41.3 %
+     - 40.5
+     - 53.3, 295.7
+     - 16.6, 13.1
      - 0
      - 0
-     - about 2 h on 3 cores
+     - 30 min on 2 cores, 2.3 GB
    * - dhk_pams
      - a07c194 or later, current SDC, before the internal-fault stop
      - 20,786
@@ -714,7 +714,8 @@ sources from before the record take of dhk_host and before the link of the CBD a
 draw windows in the microcode of dhk_seq. The earlier SDC timed the ports from the ideal
 clock edge. The files of the dhk_rng parts, of dhk_poly_engine and of dhk_mkeccak_share
 have changed since their commits in comments at most, and their packages only by
-constants that they do not read. dhk_host has changed since 7288659 in no line. The
+constants that they do not read. dhk_host has changed since 7288659 in no line, and
+dhk_seq since 7cb7ddb in no line. The
 internal-fault stop changed the command logic of dhk_pams, dhk_decode and dhk_cbd after
 their layouts, so those three rows are not on the current sources.
 
@@ -730,8 +731,7 @@ Block              Worst setup path at WC
 =================  ==========================================================================
 dhk_host           i_rst_n to o_axil_arready (feedthrough)
 dhk_mkeccak_share  i_absorb_lane into the state register
-dhk_seq            i_dma_status through the stop decision to o_job_done (feedthrough), at
-                   1,477 ps against the 1,500 ps that the output budget leaves
+dhk_seq            i_dma_status through the stop decision to o_job_done (feedthrough)
 dhk_pams           i_code into the interval bound products of the lane (u_lane.prod_lo_r)
 dhk_decode         i_rst_n through the reset buffer tree into the message register
 dhk_trivium        state into o_stream
@@ -742,7 +742,7 @@ dhk_cbd            i_res_underflow into the refresh of the second B2A multiply
 =================  ==========================================================================
 
 On the current SDC only dhk_poly_engine needed hold buffers in clock tree synthesis (45).
-dhk_seq, on the earlier SDC, took 488. dhk_host (763 ports) and dhk_rng_consumer (1,682
+dhk_host (763 ports) and dhk_rng_consumer (1,682
 port bits on 1,820 pin slots of its edge) are limited by their pins rather than their
 cells.
 
