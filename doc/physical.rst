@@ -709,13 +709,10 @@ wall times, and the cores used are given with them.
      - 0
      - 67 min on 4 cores, of which about 25 min stopped, 7.6 GB
 
-Instances are counted without fill cells, and every die is square. "Older sources" are
-sources from before the record take of dhk_host and before the link of the CBD and lane
-draw windows in the microcode of dhk_seq. The earlier SDC timed the ports from the ideal
-clock edge. The files of the dhk_rng parts, of dhk_poly_engine and of dhk_mkeccak_share
-have changed since their commits in comments at most, and their packages only by
-constants that they do not read. dhk_host has changed since 7288659 in no line, and
-dhk_seq since 7cb7ddb in no line. The
+Instances are counted without fill cells, and every die is square. The files of the
+dhk_rng parts, of dhk_poly_engine and of dhk_mkeccak_share have changed since their
+commits in comments at most, and their packages only by constants that they do not read.
+dhk_host has changed since 7288659 in no line, and dhk_seq since 7cb7ddb in no line. The
 internal-fault stop changed the command logic of dhk_pams, dhk_decode and dhk_cbd after
 their layouts, so those three rows are not on the current sources.
 
@@ -813,9 +810,8 @@ Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the 
 Not run
 -------
 
-* A finished layout on the current sources of dhk_rng_cbd, dhk_dma, dhk_mkeccak_share,
-  dhk_xof and dhk_keyslot. dhk_host and dhk_seq were laid out only on older sources and
-  the earlier SDC, and both have changed since.
+* A finished layout on the current sources of dhk_rng_cbd, dhk_dma, dhk_xof,
+  dhk_keyslot, dhk_pams, dhk_decode and dhk_cbd.
 * make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
 * make gate-reset of the routed netlist of any block.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
