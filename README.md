@@ -134,8 +134,8 @@ known issues).
 ## Measured results
 
 Each figure names the make target whose run produced it. The test, coverage,
-proof and mutant figures come from `.ci/run` on the sources of this
-release candidate, with the memory model at 100 cycles of latency and the
+proof and mutant figures come from `.ci/run` on commit 2ccc173 (the commits
+after it change `README.md` and `doc/` only), with the memory model at 100 cycles of latency and the
 fixed seeds of `dv/tests/cases/seeds.txt`. The layout figures name their
 sources in the physical notes. The figures of `make synth`, `make
 netlist-check`, `make gate-reset` and `make gate-top` were not measured on
