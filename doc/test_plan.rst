@@ -1062,9 +1062,15 @@ with STATUS.FAULT set, and the write rate of ``dhk_dma``. Three inputs are
 forceable for it, ``i_lane_valid`` of ``dhk_cbd``, ``i_coef_valid`` of
 ``dhk_dma`` and ``i_alloc`` of ``dhk_rng``. The testbench reads the driven
 value of a forced signal by its name and the value the unit sees through its
-``__VforceRd`` copy, and a case
-whose forced signal is missing from the build fails. Every case starts from
-``i_rst_n`` and the sweep.
+``__VforceRd`` copy, and a case whose forced signal is missing from the
+build fails. Every case starts from ``i_rst_n`` and the sweep.
+
+A lost beat puts a unit behind its schedule, so the stream-timing and
+fresh-draw assertions fire until the job stops. A lost-beat case therefore
+counts the assertion failures from the force to the end of its quiet window
+after FATAL apart (``tb::excuse_assertions_since``) and prints them (529 in
+``cbd_slip``, 16 in each lost-lane case). Every assertion after that window,
+in the soft reset and the jobs that follow, fails the case as usual.
 
 * ``cbd_slip`` imports a model ML-KEM-768 dk and posts a DECAPS with a second
   DECAPS and a KEYGEN behind it. The 24th lane beat of the DECAPS is held low
@@ -1074,14 +1080,16 @@ whose forced signal is missing from the build fails. Every case starts from
   STATUS.QUEUED at zero. A soft reset must then clear BUSY, FATAL and FAULT
   and keep the slot valid, and a DECAPS on the slot and a KEYGEN after it
   must match the model.
-* ``rng_unseeded`` forces one mkeccak draw on ``i_alloc`` for one cycle
-  after the sweep, with no job run. No ``o_rand_*`` register may change at
+* ``rng_unseeded`` forces one mkeccak draw on ``i_alloc`` for one cycle in
+  the first cycle of a KEYGEN after the sweep in which ``dhk_rng`` is
+  enabled, the start of its reseed. A draw forced while the engine is idle
+  would never reach the gated unit. No ``o_rand_*`` register may change at
   that edge, and over the next 16 cycles only a clear to zero is allowed.
-  FATAL and FAULT must follow, a soft reset must clear them, and a KEYGEN
-  must then give the model's ek.
+  FATAL and FAULT must follow with no record and no ek, a soft reset must
+  clear them, and a KEYGEN must then give the model's ek.
 * ``rng_unseeded_es_error`` runs a clean KEYGEN, then a KEYGEN whose source
   raises ``i_es_error`` after five reseed words (ES_FAILURE), and then
-  applies the same forced draw and the same checks.
+  forces the same draw in the next KEYGEN with the same checks.
 * ``write_rate`` holds WREADY high and raises every write response once it
   is due, runs an ML-KEM-1024 KEYGEN and an ML-KEM-1024 ENCAPS against the
   model, and requires one W beat in every cycle from the first beat of each
