@@ -649,15 +649,15 @@ wall times, and the cores used are given with them.
      - 0
      - 79 min on 3 cores, 7.5 GB
    * - dhk_decode
-     - a07c194 or later, current SDC, before the internal-fault stop
-     - 13,257
-     - 43.2 %
-     - 71.7
-     - 776.3, 1,127.4
-     - 37.2, 22.5
+     - 7f30519, current SDC
+     - 13,161
+     - 43.3 %
+     - 73.5
+     - 832.2, 1,167.2
+     - 37.5, 21.1
      - 0
      - 0
-     - 59 min on 3 cores, 5.1 GB
+     - 16 min on 4 cores, 5.5 GB
    * - dhk_trivium
      - bf36540, current SDC
      - 10,861
@@ -712,9 +712,10 @@ wall times, and the cores used are given with them.
 Instances are counted without fill cells, and every die is square. The files of the
 dhk_rng parts, of dhk_poly_engine and of dhk_mkeccak_share have changed since their
 commits in comments at most, and their packages only by constants that they do not read.
-dhk_host has changed since 7288659 in no line, and dhk_seq since 7cb7ddb in no line. The
-internal-fault stop changed the command logic of dhk_pams, dhk_decode and dhk_cbd after
-their layouts, so those three rows are not on the current sources.
+dhk_host has changed since 7288659 in no line, dhk_seq since 7cb7ddb and dhk_decode since
+7f30519 in none either. The
+internal-fault stop changed the command logic of dhk_pams and dhk_cbd after their
+layouts, so those two rows are not on the current sources.
 
 dhk_rng_cbd did not finish. Its global route left +24.1 ps of setup and +30.2 ps of hold
 slack on 29,252 instances, and detailed routing ended its first pass with 31,581
@@ -730,7 +731,7 @@ dhk_host           i_rst_n to o_axil_arready (feedthrough)
 dhk_mkeccak_share  i_absorb_lane into the state register
 dhk_seq            i_dma_status through the stop decision to o_job_done (feedthrough)
 dhk_pams           i_code into the interval bound products of the lane (u_lane.prod_lo_r)
-dhk_decode         i_rst_n through the reset buffer tree into the message register
+dhk_decode         i_cmd_valid into the message register
 dhk_trivium        state into o_stream
 dhk_rng_consumer   i_load into the dhk_pams register
 dhk_rng_residue    i_pop through the dry test to o_underflow (feedthrough)
@@ -811,7 +812,7 @@ Not run
 -------
 
 * A finished layout on the current sources of dhk_rng_cbd, dhk_dma, dhk_xof,
-  dhk_keyslot, dhk_pams, dhk_decode and dhk_cbd.
+  dhk_keyslot, dhk_pams and dhk_cbd.
 * make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
 * make gate-reset of the routed netlist of any block.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
