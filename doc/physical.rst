@@ -712,8 +712,8 @@ wall times, and the cores used are given with them.
 Instances are counted without fill cells, and every die is square. The files of the
 dhk_rng parts, of dhk_poly_engine and of dhk_mkeccak_share have changed since their
 commits in comments at most, and their packages only by constants that they do not read.
-dhk_host has changed since 7288659 in no line, dhk_seq since 7cb7ddb and dhk_decode since
-7f30519 in none either. The
+The RTL of dhk_host, dhk_seq and dhk_decode has not changed since the commits of their
+rows. The
 internal-fault stop changed the command logic of dhk_pams and dhk_cbd after their
 layouts, so those two rows are not on the current sources.
 
