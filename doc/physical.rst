@@ -628,6 +628,16 @@ wall times, and the cores used are given with them.
      - 0
      - 0
      - 108 min on 2 cores, 7.6 GB
+   * - dhk_dma
+     - 7288659, current SDC
+     - 20,150
+     - 41.2 %
+     - 99.1
+     - 115.2, 309.1
+     - 58.9, 38.1
+     - 0
+     - 0
+     - 61 min on 2 cores, 6.9 GB
    * - dhk_seq
      - 7cb7ddb, current SDC
      - 4,980
@@ -712,8 +722,8 @@ wall times, and the cores used are given with them.
 Instances are counted without fill cells, and every die is square. The files of the
 dhk_rng parts, of dhk_poly_engine and of dhk_mkeccak_share have changed since their
 commits in comments at most, and their packages only by constants that they do not read.
-The RTL of dhk_host, dhk_seq and dhk_decode has not changed since the commits of their
-rows. The
+The RTL of dhk_host, dhk_dma, dhk_seq and dhk_decode has not changed since the commits of
+their rows. The
 internal-fault stop changed the command logic of dhk_pams and dhk_cbd after their
 layouts, so those two rows are not on the current sources.
 
@@ -728,6 +738,7 @@ Worst setup path at WC of each layout:
 Block              Worst setup path at WC
 =================  ==========================================================================
 dhk_host           i_rst_n to o_axil_arready (feedthrough)
+dhk_dma            i_comp_req_valid to o_comp_req_ready (feedthrough)
 dhk_mkeccak_share  i_absorb_lane into the state register
 dhk_seq            i_dma_status through the stop decision to o_job_done (feedthrough)
 dhk_pams           i_code into the interval bound products of the lane (u_lane.prod_lo_r)
@@ -811,8 +822,8 @@ Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the 
 Not run
 -------
 
-* A finished layout on the current sources of dhk_rng_cbd, dhk_dma, dhk_xof,
-  dhk_keyslot, dhk_pams and dhk_cbd.
+* A finished layout on the current sources of dhk_rng_cbd, dhk_xof, dhk_keyslot,
+  dhk_pams and dhk_cbd.
 * make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
 * make gate-reset of the routed netlist of any block.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
