@@ -199,7 +199,7 @@ internal-fault stop.
 | layout of `dhk_poly_engine` (one of the three share engines of `dhk_poly`), the same figures | routed, no DRC, no negative slack | 0, 0, setup +181.3 and +887.8 ps, hold +40.7 and +8.2 ps | `make pnr DESIGN=dhk_poly_engine FILELIST=dhk_poly` |
 | layout of `dhk_decode`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +832.2 and +1,167.2 ps, hold +37.5 and +21.1 ps | `make pnr DESIGN=dhk_decode` |
 | layout of `dhk_pams` and `dhk_cbd` on the sources before the internal-fault stop, which changed their command logic | routed, no DRC, no negative slack | 0, 0 each; setup +333.7 and +976.6, +139.8 and +859.9 ps; hold +34.4 and +17.0, +38.5 and +24.1 ps | `make pnr DESIGN=<block>` |
-| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_xof` and `dhk_keyslot` have no finished layout, `dhk_pams` and `dhk_cbd` none since the internal-fault stop on the current sources; `dhk_rng_cbd` is a miss after two unfinished attempts (+24.1 ps setup after global routing, 31,581 router violations after the first detailed pass) | `make pnr` |
+| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_xof` and `dhk_keyslot` have no finished layout, and `dhk_pams` and `dhk_cbd` none since the internal-fault stop; `dhk_rng_cbd` is a miss after two unfinished attempts (+24.1 ps setup after global routing, 31,581 router violations after the first detailed pass) | `make pnr` |
 | control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` | `make gate-reset` |
 | top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 17 minutes to build and run | `make gate-top` |
 
