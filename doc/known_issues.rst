@@ -33,12 +33,9 @@ Targets and measurements
 ------------------------
 
 * make pnr passes on the current sources and SDC for ``dhk_host``,
-  ``dhk_dma``, ``dhk_seq``, ``dhk_decode``, ``dhk_mkeccak_share``, ``dhk_poly_engine``, ``dhk_trivium``,
-  ``dhk_rng_consumer`` and ``dhk_rng_residue``. ``dhk_pams`` and ``dhk_cbd``
-  passed before the internal-fault stop changed their command logic, and must
-  be laid out again. ``dhk_pams`` passed on its third
-  attempt, after the first two failed in clock tree synthesis on input hold
-  (best WNS -128.6 ps). ``dhk_xof`` and ``dhk_keyslot`` have no finished
+  ``dhk_dma``, ``dhk_seq``, ``dhk_pams``, ``dhk_decode``, ``dhk_mkeccak_share``, ``dhk_poly_engine``, ``dhk_trivium``,
+  ``dhk_rng_consumer`` and ``dhk_rng_residue``. ``dhk_cbd`` passed before the
+  internal-fault stop changed its command logic, and must be laid out again. ``dhk_xof`` and ``dhk_keyslot`` have no finished
   layout on the current sources. ``dhk_rng_cbd`` is listed as a miss
   after two attempts that did not finish. Its best figures are +24.1 ps of
   setup and +30.2 ps of hold slack after global routing and 31,581 router

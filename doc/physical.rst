@@ -649,15 +649,15 @@ wall times, and the cores used are given with them.
      - 0
      - 30 min on 2 cores, 2.3 GB
    * - dhk_pams
-     - a07c194 or later, current SDC, before the internal-fault stop
-     - 20,786
-     - 43.3 %
-     - 86.4
-     - 333.7, 976.6
-     - 34.4, 17.0
+     - 7f30519, current SDC
+     - 20,871
+     - 43.2 %
+     - 88.6
+     - 378.7, 997.3
+     - 34.0, 23.0
      - 0
      - 0
-     - 79 min on 3 cores, 7.5 GB
+     - 31 min on 4 cores, 7.8 GB
    * - dhk_decode
      - 7f30519, current SDC
      - 13,161
@@ -722,10 +722,10 @@ wall times, and the cores used are given with them.
 Instances are counted without fill cells, and every die is square. The files of the
 dhk_rng parts, of dhk_poly_engine and of dhk_mkeccak_share have changed since their
 commits in comments at most, and their packages only by constants that they do not read.
-The RTL of dhk_host, dhk_dma, dhk_seq and dhk_decode has not changed since the commits of
-their rows. The
-internal-fault stop changed the command logic of dhk_pams and dhk_cbd after their
-layouts, so those two rows are not on the current sources.
+The RTL of dhk_host, dhk_dma, dhk_seq, dhk_pams and dhk_decode has not changed since the
+commits of their rows. The
+internal-fault stop changed the command logic of dhk_cbd after its layout, so that row is
+not on the current sources.
 
 dhk_rng_cbd did not finish. Its global route left +24.1 ps of setup and +30.2 ps of hold
 slack on 29,252 instances, and detailed routing ended its first pass with 31,581
@@ -822,8 +822,8 @@ Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the 
 Not run
 -------
 
-* A finished layout on the current sources of dhk_rng_cbd, dhk_xof, dhk_keyslot,
-  dhk_pams and dhk_cbd.
+* A finished layout on the current sources of dhk_rng_cbd, dhk_xof, dhk_keyslot and
+  dhk_cbd.
 * make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
 * make gate-reset of the routed netlist of any block.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
