@@ -33,17 +33,17 @@ Targets and measurements
 ------------------------
 
 * make pnr passes on the current sources and SDC for ``dhk_host``,
-  ``dhk_dma``, ``dhk_seq``, ``dhk_pams``, ``dhk_decode``, ``dhk_mkeccak_share``, ``dhk_poly_engine``, ``dhk_trivium``,
-  ``dhk_rng_consumer`` and ``dhk_rng_residue``. ``dhk_cbd`` passed before the
-  internal-fault stop changed its command logic, and must be laid out again. ``dhk_xof`` and ``dhk_keyslot`` have no finished
-  layout on the current sources. ``dhk_rng_cbd`` is listed as a miss
-  after two attempts that did not finish. Its best figures are +24.1 ps of
-  setup and +30.2 ps of hold slack after global routing and 31,581 router
-  violations after the first pass of detailed routing, where the run was
-  stopped. Where the congestion comes from was not analysed. No other block has failed two
-  attempts on the current SDC.
-  ``dhk_rng`` (93,427 cells) and ``dhk_mkeccak`` (87,013 cells) are past
-  40,000 cells. ``dhk_mkeccak`` is laid out by one share domain
+  ``dhk_dma``, ``dhk_seq``, ``dhk_pams``, ``dhk_decode``, ``dhk_cbd``,
+  ``dhk_mkeccak_share``, ``dhk_poly_engine``, ``dhk_trivium``,
+  ``dhk_rng_consumer`` and ``dhk_rng_residue``. ``dhk_xof`` and
+  ``dhk_keyslot`` have no finished layout on the current sources.
+  ``dhk_rng_cbd`` is listed as a miss after two attempts that did not
+  finish. Its best figures are +24.1 ps of setup and +30.2 ps of hold slack
+  after global routing and 31,581 router violations after the first pass of
+  detailed routing, where the run was stopped. Where the congestion comes
+  from was not analysed. No other block has failed two attempts on the
+  current SDC. ``dhk_rng`` (93,427 cells) and ``dhk_mkeccak`` (87,013 cells)
+  are past 40,000 cells. ``dhk_mkeccak`` is laid out by one share domain
   (``dhk_mkeccak_share``) and ``dhk_rng`` by four parts of its own RTL. About
   24,000 cells of ``dhk_rng`` glue lie outside the parts and are timed by
   synthesis only, and the glue of ``rtl/top`` is timed by the synthesis of

@@ -709,23 +709,21 @@ wall times, and the cores used are given with them.
      - 0
      - 98 min on 4 cores, of which about 25 min stopped, 7.1 GB
    * - dhk_cbd
-     - f7465c0, current SDC, before the internal-fault stop
-     - 21,831
-     - 41.1 %
-     - about 86
-     - 139.8, 859.9
-     - 38.5, 24.1
+     - 7f30519, current SDC
+     - 22,274
+     - 40.9 %
+     - 88.4
+     - 64.4, 835.6
+     - 38.0, 24.2
      - 0
      - 0
-     - 67 min on 4 cores, of which about 25 min stopped, 7.6 GB
+     - 31 min on 4 cores, 7.8 GB
 
 Instances are counted without fill cells, and every die is square. The files of the
 dhk_rng parts, of dhk_poly_engine and of dhk_mkeccak_share have changed since their
 commits in comments at most, and their packages only by constants that they do not read.
-The RTL of dhk_host, dhk_dma, dhk_seq, dhk_pams and dhk_decode has not changed since the
-commits of their rows. The
-internal-fault stop changed the command logic of dhk_cbd after its layout, so that row is
-not on the current sources.
+The RTL of dhk_host, dhk_dma, dhk_seq, dhk_pams, dhk_decode and dhk_cbd has not changed
+since the commits of their rows.
 
 dhk_rng_cbd did not finish. Its global route left +24.1 ps of setup and +30.2 ps of hold
 slack on 29,252 instances, and detailed routing ended its first pass with 31,581
@@ -822,8 +820,7 @@ Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the 
 Not run
 -------
 
-* A finished layout on the current sources of dhk_rng_cbd, dhk_xof, dhk_keyslot and
-  dhk_cbd.
+* A finished layout on the current sources of dhk_rng_cbd, dhk_xof and dhk_keyslot.
 * make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
 * make gate-reset of the routed netlist of any block.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a

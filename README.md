@@ -122,13 +122,12 @@ runs in the top-level tests, and no listed case shows data corruption, a hang
 or a masking fault, but a release also passes `make pnr` on every block, and
 the synthesis, netlist and gate-level figures must come from the release
 sources. On the current sources `make pnr` passes for `dhk_host`, `dhk_dma`,
-`dhk_seq`, `dhk_pams`, `dhk_decode`, `dhk_mkeccak_share` (one share domain of `dhk_mkeccak`), `dhk_poly_engine`
-(one share engine of `dhk_poly`) and three of the four parts of `dhk_rng`
-(`dhk_trivium`, `dhk_rng_consumer`, `dhk_rng_residue`). `dhk_cbd` passed on
-the sources before the internal-fault stop, which changed its command logic. `dhk_xof` and `dhk_keyslot` have no
-finished layout on the current sources, and
-`dhk_rng_cbd` is listed as a miss after two unfinished attempts (see the
-known issues).
+`dhk_seq`, `dhk_pams`, `dhk_decode`, `dhk_cbd`, `dhk_mkeccak_share` (one
+share domain of `dhk_mkeccak`), `dhk_poly_engine` (one share engine of
+`dhk_poly`) and three of the four parts of `dhk_rng` (`dhk_trivium`,
+`dhk_rng_consumer`, `dhk_rng_residue`). `dhk_xof` and `dhk_keyslot` have no
+finished layout on the current sources, and `dhk_rng_cbd` is listed as a miss
+after two unfinished attempts (see the known issues).
 
 ## Measured results
 
@@ -198,8 +197,8 @@ internal-fault stop.
 | layout of `dhk_poly_engine` (one of the three share engines of `dhk_poly`), the same figures | routed, no DRC, no negative slack | 0, 0, setup +181.3 and +887.8 ps, hold +40.7 and +8.2 ps | `make pnr DESIGN=dhk_poly_engine FILELIST=dhk_poly` |
 | layout of `dhk_decode`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +832.2 and +1,167.2 ps, hold +37.5 and +21.1 ps | `make pnr DESIGN=dhk_decode` |
 | layout of `dhk_pams`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +378.7 and +997.3 ps, hold +34.0 and +23.0 ps | `make pnr DESIGN=dhk_pams` |
-| layout of `dhk_cbd` on the sources before the internal-fault stop, which changed its command logic | routed, no DRC, no negative slack | 0, 0, setup +139.8 and +859.9 ps, hold +38.5 and +24.1 ps | `make pnr DESIGN=dhk_cbd` |
-| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_xof` and `dhk_keyslot` have no finished layout, and `dhk_cbd` none since the internal-fault stop; `dhk_rng_cbd` is a miss after two unfinished attempts (+24.1 ps setup after global routing, 31,581 router violations after the first detailed pass) | `make pnr` |
+| layout of `dhk_cbd`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +64.4 and +835.6 ps, hold +38.0 and +24.2 ps | `make pnr DESIGN=dhk_cbd` |
+| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_xof` and `dhk_keyslot` have no finished layout on the current sources; `dhk_rng_cbd` is a miss after two unfinished attempts (+24.1 ps setup after global routing, 31,581 router violations after the first detailed pass) | `make pnr` |
 | control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` | `make gate-reset` |
 | top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 17 minutes to build and run | `make gate-top` |
 
