@@ -6,7 +6,7 @@ schedule, the stop paths, the interface rules or the RTL found, with its
 severity, its fix and the test or run that covers it. Points that were worked
 through and found sound (hash inputs, permutation counts, compression widths,
 the draw windows of every consumer of fresh bits) are not listed. A test
-marked "fails without the fix" fails on the RTL before the fix.
+marked "fails without the fix" fails when the fix is taken out of the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -45,7 +45,8 @@ marked "fails without the fix" fails on the RTL before the fix.
        any ending other than OK leaves the slot zeroized and empty.
      - ``top_import_errors`` (HASH_MISMATCH, EK_MODULUS, DMA_READ,
        ES_FAILURE), ``keyslot``, ``top_faults`` cases ``import768-*``,
-       ``keygen768-*``, ``import512-*`` and ``keygen512-*``
+       ``keygen768-*``, ``import512-*`` and ``keygen512-*``, ``top_stops``
+       cases ``import<set>-rng_underflow-*``
    * - R4
      - A descriptor fetch error left queued jobs without records and secrets
        in the banks. Soft reset after a record write error retried the failing
@@ -184,7 +185,7 @@ marked "fails without the fix" fails on the RTL before the fix.
        ``decaps768-abort-lane_begin``, fail without the fix
    * - T2
      - The ``seq`` unit test expected the decode draws at START + 4 to
-       START + 259 after the window moved to START + 9 to START + 290.
+       START + 259, where the program draws at START + 9 to START + 290.
      - medium
      - The expectation is taken from LANE_DRAW_FIRST and LANE_DRAW_LAST of
        ``dhk_lane_pkg``.
@@ -309,8 +310,9 @@ marked "fails without the fix" fails on the RTL before the fix.
        while it is clear loads nothing and raises ``o_fault``, as every unit
        does for a dropped command. ``dhk_seq`` then stops the job and
        ``dhk_host`` enters FATAL with STATUS.FAULT set.
-     - ``rng`` seeded cases, ``top_unit_faults`` cases ``rng_unseeded``,
-       ``rng_unseeded_es_error`` and ``cbd_slip``, each fails without the fix
+     - ``rng`` cases ``unseeded_after_*``, ``top_unit_faults`` cases
+       ``rng_unseeded``, ``rng_unseeded_es_error`` and ``cbd_slip``, each
+       fails without the fix
    * - E1
      - IMPORT-512 with a first or last ek value of 4095 under a matching
        H(ek). The job stopped before the load of PART_DK_HZ, so the last four
@@ -375,7 +377,7 @@ marked "fails without the fix" fails on the RTL before the fix.
      - ``dhk_host`` drives ``i_stop`` of ``dhk_dma`` from the cycle after a
        stop takes effect. A K burst whose AWVALID was not asserted by the
        cycle the stop took effect writes nothing.
-     - ``top_kstop``, 36 of its 1,428 points fail without the fix
+     - ``top_kstop``, some of whose points fail without the fix
    * - H1
      - IMPORT on slot 1 with an abort, or a descriptor read error, in the cycle
        that ``dhk_dma`` takes the record request. The record left with OK
@@ -403,8 +405,8 @@ marked "fails without the fix" fails on the RTL before the fix.
      - DMA_ABORT, which the clear program of every stop issues before the
        record, zeroes every buffer word that took s-hat or z. After
        ``i_rst_n`` the whole buffer is zeroed before the sweep ends.
-     - ``top_scrub`` stopped-IMPORT cases (48 of 66 fail without the fix),
-       ``dma``
+     - ``top_scrub`` cases ``dk<set>_<cause>_<phase>`` (stopped IMPORT
+       jobs, most of which fail without the fix), ``dma``
    * - D3
      - A long write ran at two thirds of the bus rate, because the write feed
        kept at most two beats in flight and did not count the beat popped in
