@@ -249,9 +249,11 @@ o_bit_valid from the core outputs unchanged, and its ``decode`` task proves (a) 
 on its own core with c and d tied to one.
 
 The lemmas are stated over integers, because neither yices nor bitwuzla closes a
-bit-vector form of the switching error. Each lemma answers ``sat`` with a tightened bound,
-and four faults in a copy of dhk_lane_core (anchor offset, threshold offset, a share one
-cycle early, the upper bound off by one code) each fail the ``stages`` task.
+bit-vector form of the switching error. In runs by hand outside ``make formal``, each lemma
+answers ``sat`` with a tightened bound, and four faults in a copy of dhk_lane_core (anchor
+offset, threshold offset, a share one cycle early, the upper bound off by one code) each
+fail the ``stages`` task. Neither the tightened lemmas nor the faulty copy are kept in the
+repository.
 
 The end-to-end property is kept as a long run outside ``make formal`` in
 ``dv/formal/long/lane_full.sby`` (define ``LANE_FULL``, tasks ``d1``, ``d4``, ``d5``,
@@ -293,8 +295,7 @@ Abort proofs
 The abort properties of dhk_host are ``a_abort_not_run`` (a job offered from the cycle
 after an abort or FATAL takes effect is never accepted) and ``a_abort_record`` (every
 descriptor taken before the abort completes as ABORTED, across the wrap of the queue
-index). Both failed on the unit as first written, and ``host_abort_sva`` reproduced each
-failure in simulation.
+index). ``host_abort_sva`` checks both in simulation.
 
 The ``wrap`` task proves both for every depth. k-induction closes at depth 4 because the
 task keeps every assertion of the checker, so the induction step assumes the queue
@@ -542,7 +543,8 @@ only through the outcomes that the named assumptions cover.
      - smtbmc yices, k-induction
      - pass, unbounded (depth 4), 51 to 98 s
 
-The times are wall clock over two or three runs of each, and each ``.sby`` stops at 900 s.
+The times are wall clock of ``make formal`` over two or three runs of each, and each
+``.sby`` stops at 900 s.
 
 Where the specification lets public data decide a handshake, a named assumption makes only
 that outcome equal in both copies, and the data behind it stays free:
@@ -565,7 +567,8 @@ dhk_dma also has two environment rules. Memory returns an R beat only for an iss
 descriptor flag or record flag from FIFO storage that has no reset, and the copies part at
 step 2 of the base case.
 
-Each assumption is needed. Without it, a copy of the run fails:
+Each assumption is needed. Without it, a copy of the run fails. These copies were run by
+hand and are not part of ``make formal``:
 
 * Without ``m_ek_modulus_public``, a 12-step ``bmc`` fails ``a_same_status`` at step 6. A
   STREAM in ``FMT_DECODE_CHECK`` reads a buffer word that holds a field of q or more in one
@@ -588,7 +591,8 @@ each copy therefore needs the same assumption on the underflow outcome.
 
 The miters see a data dependence where nothing assumes it away. Each fails, or ends
 undecided with induction failing on the assertion given, on a copy of its unit with one
-control term made to depend on data:
+control term made to depend on data. As above, these copies were run by hand outside
+``make formal``:
 
 * dhk_cbd, a message extraction that also needs ``i_bit[0]``: ``a_taken``, ``a_tokens``,
 * dhk_mkeccak, ``lane_valid_r`` set only for a nonzero lane 0 of share 0: ``a_lane_valid``,
@@ -725,8 +729,8 @@ share.
    * - ``miter_sva``
      - the dhk_cbd, dhk_mkeccak, dhk_decode and dhk_pams miters
      - legal commands and fresh random data in each copy every cycle, now and then a
-       command for a busy unit (dropped) or the unit's clear. A run of 400,000 cycles
-       finishes 291 samplings and 308 messages in dhk_cbd, 129 G, 86 J, 140 PRF and 221
+       command for a busy unit (dropped) or the unit's clear. Its run of 400,000
+       cycles in ``make test`` finishes 291 samplings and 308 messages in dhk_cbd, 129 G, 86 J, 140 PRF and 221
        CLEAR in dhk_mkeccak, 948 messages in dhk_decode and 978 selections in dhk_pams, and
        the four units drop 69, 70, 28 and 247 commands.
    * - ``dma_miter_sva``
@@ -806,9 +810,9 @@ writes two file lists from the unit's own list, ``gold.f`` for the repository so
 
 Reset is an ordinary input. Registers start as X on the gold side, and an output is
 compared only where the gold value is defined, so a datapath register without reset is
-compared from its first write. The M24 configuration run against a real fault in the same
-register (``cmd_accept ? 1'b1 : ...`` in the next-state expression) reports seven
-partitions not equivalent.
+compared from its first write. Run by hand against a real fault in the same register
+(``cmd_accept ? 1'b1 : ...`` in the next-state expression), the M24 configuration reports
+seven partitions not equivalent.
 
 .. list-table::
    :header-rows: 1
@@ -832,7 +836,8 @@ partitions not equivalent.
      - not proved, keeps its written waiver
 
 M17 and M18 keep their written waivers, because their proofs do not fit the time of
-``make mutants``. For dhk_mkeccak, with the three-share state, eqy spends more than three
-minutes on partitioning alone and produces over 2,000 partitions. The M18 configuration is
-kept in ``dv/mutants/equiv``. It splits dhk_xof into 160 partitions, many of which carry a
-copy of the Keccak round, and does not finish in 15 minutes.
+``make mutants``. In runs by hand with the same setup, eqy spends more than three minutes
+on partitioning dhk_mkeccak alone, with its three-share state, and produces over 2,000
+partitions. For M18 it splits dhk_xof into 160 partitions, many of which carry a copy of
+the Keccak round, and does not finish in 15 minutes. Only the M24 configuration is kept in
+``dv/mutants/equiv``.
