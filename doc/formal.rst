@@ -729,10 +729,10 @@ share.
    * - ``miter_sva``
      - the dhk_cbd, dhk_mkeccak, dhk_decode and dhk_pams miters
      - legal commands and fresh random data in each copy every cycle, now and then a
-       command for a busy unit (dropped) or the unit's clear. Its run of 400,000
-       cycles in ``make test`` finishes 291 samplings and 308 messages in dhk_cbd, 129 G, 86 J, 140 PRF and 221
-       CLEAR in dhk_mkeccak, 948 messages in dhk_decode and 978 selections in dhk_pams, and
-       the four units drop 69, 70, 28 and 247 commands.
+       command for a busy unit (dropped) or the unit's clear. Its run of 400,000 cycles
+       in ``make test`` finishes 291 samplings and 308 messages in dhk_cbd, 129 G, 86 J,
+       140 PRF and 221 CLEAR in dhk_mkeccak, 948 messages in dhk_decode and 978 selections
+       in dhk_pams, and the four units drop 69, 70, 28 and 247 commands.
    * - ``dma_miter_sva``
      - dhk_dma_miter
      - LOAD, WRITE, STORE_K, STREAM, PACK and ABORT, ring requests, one in-order memory
