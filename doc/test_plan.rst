@@ -1052,7 +1052,8 @@ exactly. Every case checks:
   slot valid with the model's key and every other slot unchanged.
 
 The bench itself then runs both jobs to their records, which must repeat the
-unstopped run. The four parts took about 12 CPU seconds each.
+unstopped run. Each of the four parts takes about 12 CPU seconds in
+``make test``.
 
 Unit faults
 -----------
@@ -1289,33 +1290,10 @@ Toggle, expression and state-machine coverage are not measured.
 Results
 ~~~~~~~
 
-The figures of the last full ``make test`` on the fixed seeds, with the
-memory model at 100 cycles of latency:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 15 35 20
-
-   * - figure
-     - target
-     - result
-     - measured by
-   * - tests
-     - all pass or listed
-     - 2,341 passed, 0 failed, none listed
-     - ``make test``
-   * - line coverage of ``rtl/``
-     - 90 %
-     - 99.9 % (1,815 of 1,817 points)
-     - ``make test``, ``make coverage``
-   * - branch coverage of ``rtl/``
-     - 90 %
-     - 99.8 % (1,206 of 1,208 points)
-     - ``make test``, ``make coverage``
-   * - cover properties hit
-     - every one
-     - 111 of 113, two listed as not reached
-     - ``make test``, ``make coverage``
+The totals of ``make test`` on the fixed seeds (tests passed, line and branch
+coverage of ``rtl/``, cover properties hit) and of ``make mutants`` are given
+in the measured results of the README. The cases of each top-level test that
+pass under ``make test``:
 
 .. list-table::
    :header-rows: 1
@@ -1353,10 +1331,6 @@ memory model at 100 cycles of latency:
      - 54 of 54 chi-square tests
    * - ``top_random``, ``top_random_b``
      - 39 and 35 batches
-
-``make mutants`` kills 27 of the 30 mutant rows. M24 is proved equivalent by
-``eqy``, M17 and M18 are waived as equivalent with a written reason, none
-survives, and all eight deliberate test bugs are caught.
 
 Measurements
 ------------
