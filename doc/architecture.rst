@@ -793,9 +793,10 @@ cycles, a masked permutation of about 264 cycles (24 rounds of 11), one CBD
 coefficient every two cycles, and one lane coefficient a cycle. The limit is
 14,000 cycles, and the testbench measures it.
 
-The program listing fixes the compute phase of this job at 13,273 cycles, which
-the generator prints on ``make seq-rom``, and ``top_decaps`` measures 13,772
-cycles from doorbell to interrupt, so the job is longer than the estimate above.
+The compute phase that the program listing fixes (``make seq-rom``) and the
+job measured from doorbell to interrupt (``make test``) are both longer than
+the estimate above. Their figures are in the cycle-count table of the
+``dhk_seq`` unit notes.
 
 Power
 -----

@@ -26,8 +26,9 @@ Switching
 ---------
 
 The constant is SWITCH_MUL = 82,570,715 with a shift of 24. (x SWITCH_MUL) >> 24 equals
-floor(x 2^14 / q) for every x below 4,200, which was checked exhaustively, and that range
-covers both the shares and the interval bounds used for c = 0. The constant is split at
+floor(x 2^14 / q) for every x below 4,200, and that range covers both the shares and the
+interval bounds used for c = 0. The ``stages`` proof of the formal notes checks the switched
+shares and the bounds built on them against their formulas. The constant is split at
 bit 13 into 10,079 and 3,547, so the first stage holds two products no wider than
 12 x 14 and the second stage holds one 40-bit add.
 
@@ -286,8 +287,8 @@ of stream, gaps allowed, and then 47 cycles.
 Each coefficient uses 117 fresh bits, and the fold and the seven key chunks use eight
 draws (936 bits, a little over the 768 of the budget). The microcode draws the whole
 register in every cycle of the windows above, and rows that follow closely share draw
-cycles. ``top_decaps`` (``make test``) measures 138,060 bits (1,180 draws) for dhk_pams in
-an ML-KEM-768 decapsulation.
+cycles. The bits that dhk_pams loads in an ML-KEM-768 decapsulation are in the fresh-bit
+table of the architecture notes, measured by ``top_decaps`` (``make test``).
 
 Verification
 ------------

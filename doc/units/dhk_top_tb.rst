@@ -70,8 +70,8 @@ Every test is a file ``dv/top/tests/<name>.cpp`` that opens with ``TOP_TEST(name
 All of them link into one simulator, ``$(BUILD)/top/sim``, against a library build of
 ``dhk_top``. Verilator compiles the RTL once into ``$(BUILD)/top/model/libVdhk_top.a``
 with ``dv/top/public.vlt`` and ``dv/top/boundary.vlt``, so that the probes can read
-signals inside the units. The library is rebuilt only when the RTL changes, which takes
-about five minutes, and a changed test recompiles only its own object. The simulator
+signals inside the units. The library is rebuilt only when the RTL changes (about five
+minutes of ``make build/top/sim``), and a changed test recompiles only its own object. The simulator
 runs the test named by ``+test=NAME``.
 
 .. code-block:: sh
