@@ -111,7 +111,8 @@ marked "fails without the fix" fails when the fix is taken out of the RTL.
      - medium
      - Two 64 × 64 1R1W macros, filled and drained alternately at fixed
        times.
-     - ``xof``, ``make elab`` of ``dhk_top``
+     - ``xof``, ``make synth`` of ``dhk_xof`` and ``dhk_top`` (the
+       fakeregfile_64x64 macros of the buffer), ``top_decaps`` at ML-KEM-1024
    * - R11
      - At k = 4, sampling r, e1 and e2 before the products needs nine or ten
        bank slots, and a bank has eight.
