@@ -837,7 +837,7 @@ keyslot draw of IMPORT, ``dhk_keyslot`` for IMPORT, LOAD_EK, FILL_Z and
 KEY_OUT). The units without "+ W" have the same figure in every job of a
 program. The keyslot figures leave out cycles in which only its ``o_busy``
 holds the enable. For DECAPS at all three sets, the enabled cycles that
-``top_decaps`` (``make test``) printed for the units without "+ W" equal the
+``top_decaps`` (``make test``) prints for the units without "+ W" equal the
 table.
 
 ===========  =========  ======  =====  ======  =======  =====  ==========  =====  =========
