@@ -281,7 +281,7 @@ command and no allocation the outputs hold still over 1,000 cycles. The message 
 checked to be 21 cycles for every bit. For uniformity, the input is fixed (all PRF bytes
 zero, or all message bits one) and each single output share is binned into 64 bins over
 5,120 samples. The chi-square statistic with 63 degrees of freedom must stay under 103.4
-(p = 0.001). The test prints the statistics below on its registered seed.
+(p = 0.001). The test prints the statistics below in ``make test`` on its registered seed.
 
 ==========  ==============  ==================
 Share       CBD statistic   Message statistic

@@ -229,7 +229,7 @@ three PRF calls per parameter set four times over, and compares with the model:
   done one cycle later, a zero state, no lane after it and a G after it that matches the
   model.
 
-On the registered seed the test completes 187 permutations, and every one of them takes
+On the registered seed in ``make test`` the test completes 187 permutations, and every one of them takes
 264 cycles and 115,200 fresh bits.
 
 The test reads the state register of each share domain and the phase through Verilator's

@@ -182,7 +182,7 @@ The unmask outputs that DECAPS must not use (``o_pub_coef`` of ``dhk_poly`` and
 Measurements
 ------------
 
-``top_decaps`` prints these figures. Memory and entropy run without random delays
+``top_decaps`` prints these figures in ``make test``. Memory and entropy run without random delays
 in that test, so that cycle counts can be compared between jobs. Jobs are compared
 only with jobs whose c has the same 4 KB split.
 

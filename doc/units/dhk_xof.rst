@@ -138,8 +138,8 @@ We test the path by forcing candidates instead. The xof_limit build marks the ca
 register cand_r forceable in a Verilator configuration file of its own
 (dv/unit/xof_limit/limit.vlt), and the bench forces high bits of each of the four lanes to
 one (0x800, 0x900 or 0xC00, chosen per lane and polynomial, which accept 62.5, 50.1 and
-25.1 percent of candidates). On its registered seed 16 of the 32 polynomials of the
-xof_limit test come out short, as the test prints. The bench applies the same masks to
+25.1 percent of candidates). On its registered seed in ``make test`` 16 of the 32
+polynomials of the xof_limit test come out short, as the test prints. The bench applies the same masks to
 the model's SHAKE128 output and checks o_limit and the written coefficients against that
 count.
 
