@@ -9,8 +9,7 @@ resident. The engine has one clock, targeted at 400 MHz at the ASAP7 slow
 corner, and one synchronous active-low reset. Memories are sized for k = 4 in
 every parameter set.
 
-What is seen at the ports is specified in the interface specification
-(``interface.rst``).
+What is seen at the ports is specified in the interface specification.
 
 Units
 -----
@@ -76,8 +75,8 @@ that ``dhk_decode`` shares with ``dhk_pams`` is in ``rtl/pams``.
 
 Units talk through commands from ``dhk_seq`` and through streams with a valid
 and no ready. Every latency is fixed, so the sequencer schedules each stream
-by cycle count. The command tables and stream timing of each unit are in
-``doc/units``.
+by cycle count. The command tables and stream timing of each unit are in its
+unit notes.
 
 Masking
 -------

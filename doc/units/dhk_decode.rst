@@ -8,14 +8,14 @@ dhk_decode computes m' = ByteEncode_1(Compress_1(w)) with w in three arithmetic 
 m' in three Boolean shares. Compress_1(w) is one exactly for w in [833, 2496], which is the
 interval of code c = 1 at d = 1, so the unit is the comparison lane of dhk_pams
 (dhk_lane_core) with c and d tied to one. Switching, anchoring and the masked comparison
-are described in dhk_pams.rst. With constant c and d the anchor pipeline reduces to
+are described in the dhk_pams notes. With constant c and d the anchor pipeline reduces to
 constants in synthesis (A = 4,097 and W = 8,188).
 
 The lane has no accumulate, so it needs 38 HPC2 AND gadgets and 114 fresh bits a
-coefficient (13 in the carry-save stage, 12 in the adder and 13 in the comparator). A
-Yosys count of dhk_hpc2_and instances gives 38. Bit 3g to 3g + 2 of i_rand feeds gadget g.
-Each gadget step has its operands and fresh bits forced to zero outside the cycles in which
-it holds a coefficient (dhk_pams.rst, held draws), so the microcode draws from
+coefficient (13 in the carry-save stage, 12 in the adder and 13 in the comparator), and
+``make netlist-check`` counts 38 dhk_hpc2_and instances in its netlist. Bit 3g to 3g + 2
+of i_rand feeds gadget g. Each gadget step has its operands and fresh bits forced to zero outside the cycles in which
+it holds a coefficient (dhk_pams notes, held draws), so the microcode draws from
 LANE_DRAW_FIRST (5) cycles after the first coefficient to LANE_DRAW_LAST (31) cycles after
 the last, 282 draws for the 256 coefficients.
 
@@ -112,4 +112,4 @@ and the stream after it is checked against the model.
 The formal task ``decode`` in dv/formal/lane.sby proves the switched shares, anchor and
 threshold of the decoder's own lane core against their formulas at c = 1 and d = 1. With
 the compare stage proof and the lane lemmas this gives Compress_1(w) = 1 for the recombined
-bit, as doc/formal.rst sets out.
+bit, as the formal notes set out.

@@ -320,5 +320,5 @@ The formal proof of the lane is split into parts that compose: the masked compar
 (``lane.sby`` task ``compare``), the switched shares, bounds, anchor and threshold of one
 transaction (task ``stages``), and three integer lemmas for the switching error, the
 anchored window and the interval of every code at d = 1, 4, 5, 10 and 11. The parts, the
-composition and the run times are in doc/formal.rst. The single end-to-end property does
+composition and the run times are in the formal notes. The single end-to-end property does
 not finish within 900 s and is kept as a long run outside ``make formal``.
