@@ -258,8 +258,8 @@ transition on the two step-2 product registers show s_2 P_0 and s_2 M_1, which
 gives x whenever x_0 ^ x_1 = 1. The draws of a run end CBD_DRAW_TAIL (10)
 cycles after the last extraction, before the step-2 operands of the last
 coefficient fall to zero, and after the last draw the popcount gadgets still
-turn out new sharings of zero, which changed the conversion operands under a
-held draw in the idle part of the cbd test. dhk_cbd therefore forces the
+turn out new sharings of zero, which would change the conversion operands
+under a held draw while the unit idles. dhk_cbd therefore forces the
 operands and the residues of each step to zero together outside the two cycles
 in which the step holds a coefficient, so a held residue only ever meets a
 zero operand, and every coefficient enters each step with a draw that no
@@ -402,8 +402,9 @@ The public anchor and threshold are
 
 and x is accepted exactly when (Y − A) mod 2\ :sup:`14` < W. A is subtracted
 from share 0 only. A and W are computed from c and d per coefficient by public
-logic. We checked the rule for every x, every c and every d in {1, 4, 5, 10,
-11} against every admissible Y. For message decoding (c = 1, d = 1) the
+logic. The lemmas ``lane_window`` and ``lane_interval`` of the formal notes
+(``make formal``) prove the rule for every x, every c and every d in {1, 4, 5,
+10, 11} against every admissible Y. For message decoding (c = 1, d = 1) the
 interval is [833, 2496], A = 4097 and W = 8188.
 
 Masked comparison
