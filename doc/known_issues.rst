@@ -80,8 +80,8 @@ Design weaknesses
   gadget whose fresh bits are gated off, so it does not check such a draw (one
   draw in eight for an HPC2 gadget). The held-draw assertions of the lanes have
   the same blind spot for a forced-zero gadget whose slice of the draw is zero.
-  Before the keyslot stop, a z word of a failed IMPORT entered the z refresh
-  after RNG_CLEAR with zero fresh bits, and the rule did not report it.
+  A refresh run under a cleared ``dhk_rng`` (zero fresh bits) is one such case,
+  which the rule would not report.
 * The Boolean-to-arithmetic conversion of ``dhk_cbd`` and the gadget
   ``dhk_mul_arith`` are our own construction. Their second-order argument
   (architecture notes, probing arguments) was made by hand over pairs of
@@ -93,15 +93,22 @@ Design weaknesses
   the rejection sampler, which the ``dhk_rng`` miter takes as a named
   assumption. The buffer depth makes an underflow less likely than 2^-64 a job
   with a working entropy source.
-* ``o_rng_abort`` follows control requests and internal faults only. A job that stops on an
-  error while the entropy source stalls in its reseed (a read error on the
-  load beside it, for example) still drains only once the source delivers
-  again or reports an error.
+* ``o_rng_abort`` follows control requests and internal faults only. A job
+  that stops on an error while the entropy source stalls in its reseed (a read
+  error on the load beside it, for example) drains only once the source
+  delivers again or reports an error, or software aborts the job. A job
+  without the error waits on the stalled source in the same way, so this is
+  not a hang of the engine, but the error record comes late.
 * The message conversion takes 18 residues a bit although it uses six, and the
-  key selection of ``dhk_pams`` draws 936 bits against 768 in the original
-  budget. The ``dhk_pams`` row windows also start 5 cycles before and end 2
+  key selection of ``dhk_pams`` draws 936 bits where 768 would do. The ``dhk_pams`` row windows also start 5 cycles before and end 2
   cycles after the gadgets need them. The decapsulation total stays under
   3,000,000.
+* No assertion checks that a bank slot of ``dhk_poly`` is never written while
+  its value is still to be read by a later command of the program. The slot
+  map of every program is fixed by the sequencer generator, and a slot
+  overwritten while live would change K or c, which ``top_decaps``,
+  ``top_encaps`` and ``top_keygen`` compare with the model at every set. The
+  ``dhk_poly`` assertion covers only the two channels within one command.
 * STATUS.SLOT_VALID of an IMPORT or KEYGEN target can read 1 between the end
   of the output phase and the completion record, because the job commits only
   with an OK record. The interface specification states this, and software
