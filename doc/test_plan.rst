@@ -337,6 +337,11 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        registers, equal latency per program, the configuration through a
        soft reset and ``i_rst_n`` out of FATAL
        (see `Further specification cases`_).
+   * - ``top_placement``
+     - Rings of 32 to 128 entries wrapped several times, buffers that overlap
+       within one job and between two queued jobs, and buffers of every set
+       at and past the top of the address space, from the ports alone (see
+       `Placement cases`_).
    * - ``top_unit_faults``
      - A command dropped by a busy unit, a draw from an unseeded ``dhk_rng``,
        a stream beat lost under the last store or the last CBD run of a job
@@ -576,10 +581,11 @@ The mix does not reach the following:
 * KEYBUS_LOCK, ``i_rst_n`` under traffic, IRQ_STATUS and ``o_irq``,
 * FATAL, because no descriptor fetch or record write gets an error response,
 * RNG_UNDERFLOW and XOF_LIMIT, which random inputs do not give,
-* rings of 32 to 128 entries,
 * a second abort or soft reset while one is carried out, a ZEROIZE mask
-  written alone, and CTRL writes during the sweep,
-* overlapping buffers, and an out_addr that runs past 0xFFFFFFFF.
+  written alone, and CTRL writes during the sweep.
+
+Rings of 32 to 128 entries, overlapping buffers and buffers that run past
+0xFFFFFFFF are left to ``top_placement``.
 
 ``make soak`` runs the two tests on the seeds of
 ``dv/tests/cases/soak_seeds.txt``, three at a time and outside CI.
@@ -914,6 +920,75 @@ them to the tests named here:
 * ``i_axi_rlast`` on a beat the engine does not expect to be last, which an
   assertion flags, so no case drives it,
 * the 16-bit wrap of the ring counts (the ``host`` unit test).
+
+Placement cases
+---------------
+
+``top_placement`` is written like ``top_spec``, from the interface
+specification and the ports of ``dhk_top`` alone. It places the rings and the
+job buffers where the random mix does not, and uses ML-KEM-512 keys in slots
+0 and 3 except where a set is named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - case
+     - what it checks
+   * - ``rings_desc32_comp128_top``, ``rings_desc64_comp32``, ``rings_desc128_top_comp64``
+     - Descriptor and completion rings of 32 and 128, 64 and 32, and 128 and
+       64 entries, the completion ring of the first case and the descriptor
+       ring of the last ending on byte 0xFFFFFFFF. Each case runs three times
+       the larger ring plus five jobs, so both rings wrap at least three
+       times. DECAPS jobs sit on both sides of the first wrap of each ring and
+       of the third wrap of the descriptor ring, and the other jobs are
+       refused descriptors and ZEROIZE jobs. Software posts groups of random
+       size into the room left in the descriptor ring, reuses each entry once
+       DESC_HEAD has passed it, and consumes a random number of records at a
+       time. Twice a case it leaves the completion ring full, and then
+       COMP_COUNT and DESC_HEAD must both stand one ring ahead of COMP_HEAD
+       with STATUS.BUSY clear and nothing queued. Every record must carry
+       its descriptor number, tag, opcode, slot and status, and every K the
+       model's value. Fetch k must read entry k as one burst of two beats,
+       record k must be one beat at its entry, DESC_HEAD may never run more
+       than the completion ring size ahead of COMP_HEAD, STATUS.QUEUED may
+       never exceed eight, and no other write may go outside the K buffers.
+   * - ``overlap_in_one_job``
+     - ENCAPS with c inside ek, with c over the end and over the start of
+       ek, with K inside ek, with K at the start and in the middle of c, and
+       with ek, c and K in one buffer (K on the last 32 bytes of c). DECAPS
+       with K in the middle and on the last 32 bytes of its c. The buffer area
+       must end as its first image with the model's c and then K written
+       over it, and no write may fall outside c and K. An ENCAPS under the
+       key-bus policy with key_addr inside c leaves c whole and offers the
+       model's K.
+   * - ``later_output_over_earlier_input``
+     - A DECAPS and, behind the same doorbell, an ENCAPS whose c covers most
+       of the DECAPS c. The DECAPS must give the model's K of the c it was
+       given, and the ENCAPS the model's c and K.
+   * - ``earlier_output_in_later_input``
+     - Two DECAPS jobs behind one doorbell, the first writing its K into the
+       c of the second. The second must give the model's K of the changed c,
+       which is the implicit-rejection key.
+   * - ``refuse_buffers_past_top``
+     - At every set, dk of IMPORT, ek of KEYGEN, ek and c of ENCAPS and c of
+       DECAPS start one beat past the last fitting address, half their
+       length past it and on the last beat, 0xFFFFFFF0. Each is refused with
+       BAD_DESCRIPTOR, no input read, no entropy, no output and the slots
+       unchanged. The DECAPS of ML-KEM-768 and ML-KEM-1024 names an empty
+       slot, so the checks out of order would give SLOT_EMPTY.
+   * - ``larger_sets_at_top_of_memory``
+     - An ML-KEM-768 IMPORT and DECAPS with dk and c ending on byte
+       0xFFFFFFFF. Then at ML-KEM-1024 a KEYGEN with ek ending there and its
+       unused in_addr and key_addr at 0xFFFFFFF0 and 0xFFFFFFF8, an ENCAPS
+       that reads that ek and writes c in its place with K at 0xFFFFFFE0 over
+       the last 32 bytes, and a DECAPS of the c, which must give the ENCAPS K.
+       Every value is checked against the model.
+
+The two-job cases require the second descriptor to be fetched before the
+first record, so the jobs were queued together. The specification does not
+allow a job buffer over a ring, and says only that the ring contents are then
+undefined, so no case places one there.
 
 Forced entropy errors
 ---------------------
