@@ -498,8 +498,8 @@ Rings
 Both rings live in memory. A ring of 2\ :sup:`DESC_SIZE` (or
 2\ :sup:`COMP_SIZE`) entries is indexed by a free-running 16-bit count taken
 modulo the ring size, so a full ring and an empty one give different counts.
-All count arithmetic below is modulo 2\ :sup:`16`. Descriptors are fetched one
-at a time in count order. Each ring must lie wholly below 2\ :sup:`32`, so a
+All count arithmetic below is modulo 2\ :sup:`16`. Descriptors are fetched in
+count order. Each ring must lie wholly below 2\ :sup:`32`, so a
 ring whose last entry would run past 0xFFFFFFFF is not allowed.
 
 .. list-table::
