@@ -184,6 +184,11 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        burst of DECAPS and ENCAPS to the record burst, at every set, with K
        whole or untouched as the first AWVALID of its burst decides (see
        `K burst sweep`_).
+   * - ``top_kbstop``
+     - An abort and a soft reset in every cycle from 16 cycles before the
+       key-bus offer of DECAPS and ENCAPS up to the offer cycle, at every
+       set, with no offer after the stop and the transfer in the offer cycle
+       kept (see `K burst sweep`_).
    * - ``top_shares``
      - Chi-square test that each single share of s-hat, m', the CBD outputs
        and K is uniform for a fixed secret over many refreshes (see
@@ -1054,6 +1059,28 @@ exactly. Every case checks:
 The bench itself then runs both jobs to their records, which must repeat the
 unstopped run. The four parts took about 12 CPU seconds each.
 
+``top_kbstop`` does the same for the key bus. Slot i holds a key of set i
+under the key-bus policy, every ENCAPS names the key bus in its descriptor,
+and the consumer holds ``i_kb_ready`` high, so every offer is taken in its
+first cycle. The unstopped run gives O, the first cycle of the offer of the
+first job, and T goes from O - 16 to O (``encaps1024_soft_reset_O-3``).
+The last stops before O meet the job in its output phase with K not yet
+offered, the earlier ones the end of its compute phase, and in both
+``o_kb_valid`` must stay low for the rest of the run. At O the transfer
+happens in the cycle of the stop and stands, so the consumer holds the
+model's K, and an abort still reports ABORTED. Every case checks the CTRL
+handshakes in T, two ABORTED records and IRQ_STATUS.DONE and ERROR after an
+abort, or no record, the ring counts at zero and IRQ_STATUS clear after a
+soft reset, no K in memory, c of an ENCAPS, the entropy words and the slots
+as above. After the stops at O - 1 and O, an ML-KEM-512 DECAPS on slot 0
+runs in the same child and must offer the model's K under an OK record. The
+queued job is a DECAPS of the empty slot 3, which ends in SLOT_EMPTY when it
+runs and takes no entropy. Each child writes the counts of the cover
+properties it reached, and the parent adds them to the counts of the test,
+because the stops of the key-bus cover points are only reached in the
+children. The two parts took about 14 CPU seconds each without these counts
+and 18 with them.
+
 Unit faults
 -----------
 
@@ -1314,7 +1341,9 @@ memory model at 100 cycles of latency:
      - ``make test``, ``make coverage``
    * - cover properties hit
      - every one
-     - 111 of 113, two listed as not reached
+     - 111 of 113 in the last full run, and the two not reached there
+       (``c_abort_no_offer``, ``c_soft_reset_no_offer``) hit by
+       ``top_kbstop``
      - ``make test``, ``make coverage``
 
 .. list-table::

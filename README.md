@@ -160,6 +160,7 @@ internal-fault stop.
 | joint chi-square of every pair of shares (s-hat after refresh, m', CBD outputs, K shares) for two fixed secrets, and the two secrets against each other | below threshold at 0.001 overall | pass, 54 of 54 tests | `make test` (`top_share_pairs`) |
 | fault matrix, resets, entropy and XOF errors, stops across every job, requests that meet on one resource, and the random job mix | pass | pass: `top_faults` 134 of 134, `top_stops` 128 of 128, `top_meet` 36 of 36, `top_stop_edges` 17 of 17, `top_reset` 23 of 23, `top_entropy_errors` 20 of 20, `top_import_errors` 39 of 39, `top_replay`, 39 batches of `top_random` and 35 of `top_random_b` | `make test` (`top_faults`, `top_stops`, `top_meet`, `top_stop_edges`, `top_reset`, `top_entropy_errors`, `top_import_errors`, `top_replay`, `top_random`, `top_random_b`) |
 | abort and soft reset swept over every cycle from 12 before the first AWVALID of the K burst to that of the record, DECAPS and ENCAPS at every set: K whole exactly when its AWVALID came by the stop, records, IRQ_STATUS, slots | pass | pass, 1,428 points (36 failed before the stop path to `dhk_dma`) | `make test` (`top_kstop`) |
+| abort and soft reset swept over every cycle from 16 before the key-bus offer to the offer, DECAPS and ENCAPS at every set: no offer after the stop, the transfer in the cycle of the stop, records, IRQ_STATUS, slots, next DECAPS | pass | 194 of 218 cases; the 24 at O-2 and O-1 fail, because the offer still rises and K is taken (listed) | `make test` (`top_kbstop`) |
 | internal faults: a lost CBD lane beat, a lost store beat, lost lane beats under the last CBD run of DECAPS, ENCAPS and KEYGEN, draws before a completed reseed; FATAL with STATUS.FAULT, no record or output, recovery by soft reset | pass | pass, 7 of 7 cases | `make test` (`top_unit_faults`) |
 | write bursts with WREADY held high, KEYGEN and ENCAPS at 1024 | one beat a cycle | one beat a cycle in every burst (12 of 17 bursts had gaps before) | `make test` (`top_unit_faults:write_rate`, `dma`) |
 | abort in the first cycle of the longest stretch without a stopping point, every program at every set, cycles to the ABORTED record | within the bound of the interface specification | within it at every program | `make test` (`top_stop_bound`) |
@@ -172,7 +173,7 @@ internal-fault stop.
 | NTT, inverse NTT and product, cycles | | 460, 460 and 273 | `make test` (`poly_engine`) |
 | tests | all pass or listed | 2,341 passed, 0 failed, none listed | `make test` |
 | line and branch coverage of `rtl/` | 90% | 99.9% of lines (1,815 of 1,817), 99.8% of branches (1,206 of 1,208) | `make test` |
-| test-plan cover points hit | all | 111 of 113; `c_abort_no_offer` and `c_soft_reset_no_offer` not hit (listed) | `make test` |
+| test-plan cover points hit | all | 111 of 113 in the last full run; `c_abort_no_offer` and `c_soft_reset_no_offer`, not hit there, are hit 51 times each by `top_kbstop` | `make test` |
 | lane and message decoding proofs | proved | proved in composed parts (`lane` tasks `compare`, `stages`, `decode`; lemmas `lane_error`, `lane_window`, `lane_interval`); the single end-to-end property is undecided in 900 s and kept in `dv/formal/long` | `make formal` |
 | sequencer miter | | proved unbounded by k-induction | `make formal` (`seq_miter`) |
 | unit miters of `dhk_dma`, `dhk_keyslot`, `dhk_poly`, `dhk_xof`, `dhk_rng` (two copies, shared port timing, free data in each, every valid, ready, done, busy, fault and error output equal) | | proved unbounded by k-induction at depth 4 | `make formal` (`*_miter`) |
