@@ -134,7 +134,7 @@ module dhk_top
   logic [31:0] keybus_timeout;
   logic ring_hold;
   logic job_decaps;
-  logic dma_stop;
+  logic output_stop;
   logic seq_fault;
 
   // UNIT FAULTS
@@ -437,7 +437,7 @@ module dhk_top
       .i_seq_dma_en     (unit_en[UNIT_DMA]),
       .o_seq_clk_en     (seq_clk_en),
       .o_dma_clk_en     (dma_clk_en),
-      .o_dma_stop       (dma_stop),
+      .o_dma_stop       (output_stop),
       .i_slot_info      (slot_info),
       .o_keybus_timeout (keybus_timeout)
   );
@@ -519,7 +519,7 @@ module dhk_top
       .i_clk           (clk_dma),
       .i_rst_n         (i_rst_n),
       .o_fault         (dma_fault),
-      .i_stop          (dma_stop),
+      .i_stop          (output_stop),
       .i_cmd_valid     (dma_cmd_valid),
       .i_cmd           (dma_cmd),
       .o_done          (dma_done),
@@ -691,7 +691,7 @@ module dhk_top
       .o_key_mem_valid(ks_key_mem_valid),
       .o_key_mem      (ks_key_mem),
       .o_kb_valid     (ks_kb_valid),
-      .i_kb_ready     (i_kb_ready),
+      .i_kb_ready     (i_kb_ready && !output_stop),
       .o_kb_share0    (o_kb_share0),
       .o_kb_share1    (o_kb_share1),
       .o_kb_share2    (o_kb_share2),
@@ -708,8 +708,10 @@ module dhk_top
   );
 
   // The key-bus offer register is reset only by the first clock edge of reset, so the
-  // valid is also masked by i_rst_n to keep the port quiet in the first reset cycle.
-  assign o_kb_valid = ks_kb_valid && i_rst_n;
+  // valid is also masked by i_rst_n to keep the port quiet in the first reset cycle. The
+  // keyslot drops its offer a few cycles after a stop, so the stop of dhk_host masks the
+  // offer and its ready from the cycle after the stop took effect.
+  assign o_kb_valid = ks_kb_valid && i_rst_n && !output_stop;
 
   // KEY GENERATION FILLS
   dhk_top_lane_feed u_fill_s_feed (
