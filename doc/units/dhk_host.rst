@@ -94,7 +94,9 @@ Abort, soft reset and FATAL
 DMA stop
 --------
 
-o_dma_stop goes to i_stop of dhk_dma, which keeps a K burst off the bus once it is high. It
+o_dma_stop goes to i_stop of dhk_dma, which keeps a K burst off the bus once it is high, and
+in dhk_top it masks o_kb_valid and the i_kb_ready of dhk_keyslot, so no key-bus offer rises
+or transfers after the stop. It
 is a register, set in the cycle after an accepted CTRL write with ABORT or SOFT_RESET or a
 FATAL event, because each of these queues a control request or finds one active. It stays
 high while a request is queued or active, which covers the whole stop up to i_ctrl_done and
@@ -137,7 +139,7 @@ o_ctrl_zeroize         out   logic [3:0]       Keyslots to zeroize
 i_ctrl_done            in    logic             dhk_seq finished the request, one cycle
 i_sweep_done           in    logic             Reset sweep finished, one cycle
 i_seq_fault            in    logic             Internal fault (o_fault of dhk_seq), FATAL
-o_dma_stop             out   logic             Stop of the K burst, to i_stop of dhk_dma
+o_dma_stop             out   logic             Stop of K output, to i_stop of dhk_dma and the key bus
 i_seq_dma_en           in    logic             dhk_seq wants dhk_dma clocked
 o_seq_clk_en           out   logic             Clock enable of dhk_seq
 o_dma_clk_en           out   logic             Clock enable of dhk_dma

@@ -233,6 +233,10 @@ module dhk_top
 
   // KEYSLOT STREAMS
   logic ks_kb_valid;
+  logic [255:0] ks_kb_share0;
+  logic [255:0] ks_kb_share1;
+  logic [255:0] ks_kb_share2;
+  logic [15:0] ks_kb_tag;
   logic ks_coef_valid;  // s of an import, t-hat of an ek or of key generation
   coef_t ks_coef;
   logic fill_s_valid;  // s-hat shares of key generation into dhk_keyslot
@@ -692,10 +696,10 @@ module dhk_top
       .o_key_mem      (ks_key_mem),
       .o_kb_valid     (ks_kb_valid),
       .i_kb_ready     (i_kb_ready && !output_stop),
-      .o_kb_share0    (o_kb_share0),
-      .o_kb_share1    (o_kb_share1),
-      .o_kb_share2    (o_kb_share2),
-      .o_kb_tag       (o_kb_tag),
+      .o_kb_share0    (ks_kb_share0),
+      .o_kb_share1    (ks_kb_share1),
+      .o_kb_share2    (ks_kb_share2),
+      .o_kb_tag       (ks_kb_tag),
       .o_slot_valid   (ks_slot_valid),
       .o_slot_pset    (ks_slot_pset),
       .o_slot_policy  (ks_slot_policy),
@@ -710,8 +714,12 @@ module dhk_top
   // The key-bus offer register is reset only by the first clock edge of reset, so the
   // valid is also masked by i_rst_n to keep the port quiet in the first reset cycle. The
   // keyslot drops its offer a few cycles after a stop, so the stop of dhk_host masks the
-  // offer and its ready from the cycle after the stop took effect.
+  // offer, its ready, its shares and its tag from the cycle after the stop took effect.
   assign o_kb_valid = ks_kb_valid && i_rst_n && !output_stop;
+  assign o_kb_share0 = output_stop ? '0 : ks_kb_share0;
+  assign o_kb_share1 = output_stop ? '0 : ks_kb_share1;
+  assign o_kb_share2 = output_stop ? '0 : ks_kb_share2;
+  assign o_kb_tag = output_stop ? '0 : ks_kb_tag;
 
   // KEY GENERATION FILLS
   dhk_top_lane_feed u_fill_s_feed (
