@@ -459,3 +459,13 @@ marked "fails without the fix" fails when the fix is taken out of the RTL.
        of the CTRL write keeps its status, and that its AWVALID follows in
        the next cycle.
      - ``top_kstop`` cases at A+105
+   * - I6
+     - Abort or soft reset accepted one or two cycles before a key-bus offer
+       rises. ``dhk_keyslot`` drops its offer three cycles after the stop, so
+       the offer still rose and the consumer took K of a job that reported
+       ABORTED.
+     - medium
+     - The stop of ``dhk_host`` masks ``o_kb_valid``, the ready into
+       ``dhk_keyslot``, the shares and the tag in ``dhk_top`` from the cycle
+       after the stop took effect.
+     - ``top_kbstop`` (fails without the fix at O-2 and O-1)

@@ -1077,7 +1077,9 @@ In FATAL:
   cycle of the FATAL event given above. A key-bus offer is withdrawn.
 * No further records are written and no further descriptors are taken. The
   running job and the pending descriptors get no record and STATUS.QUEUED
-  reads zero.
+  reads zero. A record already taken for writing by T is written with its
+  status and counts as any record (COMP_COUNT and IRQ_STATUS.DONE), as for an
+  abort.
 * Keyslots are kept, except the target of an IMPORT, KEYGEN or ZEROIZE that
   had passed its descriptor checks and is not yet committed, which is
   zeroized. After a write error on the record of such a job, its target is
