@@ -184,6 +184,11 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        burst of DECAPS and ENCAPS to the record burst, at every set, with K
        whole or untouched as the first AWVALID of its burst decides (see
        `K burst sweep`_).
+   * - ``top_kfault``
+     - An internal fault in every cycle from 12 cycles before the K burst of
+       DECAPS and ENCAPS to the record burst, at every set, with K and the
+       record decided by the cycle of the FATAL event, then a soft reset and
+       a DECAPS against the model (see `Internal fault at the K burst`_).
    * - ``top_shares``
      - Chi-square test that each single share of s-hat, m', the CBD outputs
        and K is uniform for a fixed secret over many refreshes (see
@@ -1054,6 +1059,35 @@ exactly. Every case checks:
 The bench itself then runs both jobs to their records, which must repeat the
 unstopped run. Each of the four parts takes about 12 CPU seconds in
 ``make test``.
+
+Internal fault at the K burst
+-----------------------------
+
+``top_kfault`` runs the sweeps of ``top_kstop`` with an internal fault as the
+stop, on the same bench and checks. No unit can be made to drop a command
+at the K burst, so the fault is raised by forcing ``i_unit_fault`` of
+``dhk_seq``, the OR of the unit faults, high for one cycle F. The sequencer
+passes its rise on in the next cycle, so T, the cycle in which ``i_seq_fault``
+of ``dhk_host`` is first high, must be F + 1, as it is for a command dropped
+in cycle F - 1. F goes from A - 12 to R and names the case
+(``encaps1024_fault_A+3``). Every case checks, besides the checks of the K
+burst sweep with T as the stop:
+
+* STATUS.FATAL, STATUS.FAULT and IRQ_STATUS.FATAL, and STATUS.QUEUED zero,
+* no write burst in a quiet window of 3,000 cycles after FATAL other than
+  the K burst and the record allowed by T,
+* the record of the first job written with status OK exactly when it was
+  taken by T (its AWVALID no later than T + 1), and no record of the
+  queued job,
+* after a soft reset, STATUS.FATAL and FAULT clear, the four ring counts at
+  zero, and an ML-KEM-512 DECAPS whose K equals the model's.
+
+A DECAPS costs as much as the rest of a sweep, so it runs only at both ends
+of each sweep and on both sides of the K and record edges (F = A - 2, A - 1,
+R - 3 and R - 2). The three parts hold 729 cases and take 20 to 27 CPU
+seconds each. The K
+burst is written exactly when T is A or later, and the record is written with
+status OK exactly when T is R - 1 or later, at every set.
 
 Unit faults
 -----------

@@ -8,3 +8,5 @@ forceable -module "dhk_xof" -var "cand_r"
 forceable -module "dhk_cbd" -var "i_lane_valid"
 forceable -module "dhk_dma" -var "i_coef_valid"
 forceable -module "dhk_rng" -var "i_alloc"
+// The OR of the unit faults into dhk_seq, raised for one cycle by top_kfault.
+forceable -module "dhk_seq" -var "i_unit_fault"

@@ -27,6 +27,7 @@ class Forcing {
     xof_scope = signals.outermost_scope({"o_coef_valid", "o_coef", "o_hash_valid", "o_limit"});
     cbd_scope = signals.outermost_scope({"i_lane_valid", "i_lane", "i_bit_valid", "i_res_underflow", "o_coef"});
     dma_scope = signals.outermost_scope({"i_coef_valid", "i_coef", "i_word_valid", "i_key", "i_ring_hold", "i_stop"});
+    seq_scope = signals.outermost_scope({"i_unit_fault", "o_unit_en", "o_ring_hold", "o_rand_alloc"});
     chunks_en_ = signals.find(rng_scope, "stream_chunks__VforceEn");
     chunks_val_ = signals.find(rng_scope, "stream_chunks__VforceVal");
     cbd_en_ = signals.find(rng_scope, "stream_cbd_chunks__VforceEn");
@@ -39,9 +40,11 @@ class Forcing {
     alloc_val_ = signals.find(rng_scope, "i_alloc__VforceVal");
     coef_valid_en_ = signals.find(dma_scope, "i_coef_valid__VforceEn");
     coef_valid_val_ = signals.find(dma_scope, "i_coef_valid__VforceVal");
+    unit_fault_en_ = signals.find(seq_scope, "i_unit_fault__VforceEn");
+    unit_fault_val_ = signals.find(seq_scope, "i_unit_fault__VforceVal");
   }
 
-  std::string rng_scope, xof_scope, cbd_scope, dma_scope;
+  std::string rng_scope, xof_scope, cbd_scope, dma_scope, seq_scope;
 
   bool found() const {
     return chunks_en_.found() && chunks_val_.found() && cbd_en_.found() && cbd_val_.found() && cand_en_.found() &&
@@ -81,12 +84,21 @@ class Forcing {
     set(alloc_val_, on ? alloc : 0);
   }
 
+  bool unit_fault_found() const { return unit_fault_en_.found() && unit_fault_val_.found(); }
+
+  // i_unit_fault of dhk_seq, the OR of the unit faults, reads high.
+  void raise_unit_fault(bool on) {
+    set(unit_fault_en_, on ? 1 : 0);
+    set(unit_fault_val_, on ? 1 : 0);
+  }
+
   void release() {
     reject_chunks(false);
     raise_candidates(false);
     drop_lane(false);
     drop_coef(false);
     force_alloc(false, 0);
+    raise_unit_fault(false);
   }
 
  private:
@@ -110,6 +122,7 @@ class Forcing {
 
   SignalRef chunks_en_, chunks_val_, cbd_en_, cbd_val_, cand_en_, cand_val_;
   SignalRef lane_valid_en_, lane_valid_val_, alloc_en_, alloc_val_, coef_valid_en_, coef_valid_val_;
+  SignalRef unit_fault_en_, unit_fault_val_;
 };
 
 // WORKING STATE
