@@ -89,7 +89,8 @@ class KfaultTest : public KSweep {
     status = sw.status();
     irq = bench.read(DHK_REG_IRQ_STATUS);
     uint16_t count = sw.comp_count();
-    TB_CHECK((status & DHK_STATUS_FATAL_MASK) && (status & DHK_STATUS_FAULT_MASK) && DHK_FIELD(status, STATUS_QUEUED) == 0,
+    bool fatal_held = (status & DHK_STATUS_FATAL_MASK) && (status & DHK_STATUS_FAULT_MASK);
+    TB_CHECK(fatal_held && DHK_FIELD(status, STATUS_QUEUED) == 0,
              "%s: STATUS 0x%08x after the quiet window, expected FATAL, FAULT and QUEUED zero", what, status);
 
     // The record of the first job only if taken by T, one cycle ahead of its AWVALID
@@ -119,11 +120,11 @@ class KfaultTest : public KSweep {
                         : "not issued, buffer untouched",
                 first_written ? "record written" : "no record", status, irq, count);
 
-    // The DECAPS after recovery runs only at the ends of the sweep and on both sides of each edge,
-    // because it costs ten times the rest of a point
+    // The DECAPS after recovery runs only at the ends of the sweep and on both sides of the K and
+    // record edges, because it costs many times the rest of a point
     long last = long(prof.record - prof.k_burst);
-    bool decaps_point = offset == -BEFORE_K || offset == last || offset == -2 || offset == -1 || offset == last - 3 ||
-                offset == last - 2;
+    bool decaps_point = offset == -BEFORE_K || offset == -2 || offset == -1 || offset == last - 3 ||
+                        offset == last - 2 || offset == last;
     recover(name, decaps_point);
   }
 
@@ -155,8 +156,10 @@ class KfaultTest : public KSweep {
     sw.clear_irq();
     wait_settled();
     if (!decaps) return;
-    jobs.decaps_fresh(RECOVERY_PSET, RECOVERY_PSET, home[size_t(RECOVERY_PSET)],
-                      (name + " DECAPS after the soft reset").c_str());
+    JobResult result = jobs.decaps_fresh(RECOVERY_PSET, RECOVERY_PSET, home[size_t(RECOVERY_PSET)],
+                                         (name + " DECAPS after the soft reset").c_str());
+    std::printf("%s: DECAPS after the soft reset, status %s in %lu cycles\n", what,
+                result.completed ? status_name(result.record.status) : "none", (unsigned long)result.cycles);
   }
 };
 
