@@ -40,19 +40,20 @@ module dhk_dma_miter
     input logic    [COPIES-1:0][AXI_DATA_W-1:0] i_axi_rdata,
 
     // HANDSHAKES OF BOTH COPIES
-    output logic [COPIES-1:0]      o_done,
-    output logic [COPIES-1:0]      o_busy,
-    output logic [COPIES-1:0]      o_fault,
-    output logic [COPIES-1:0]      o_desc_req_ready,
-    output logic [COPIES-1:0]      o_desc_valid,
-    output logic [COPIES-1:0]      o_comp_req_ready,
-    output logic [COPIES-1:0]      o_comp_done,
-    output logic [COPIES-1:0]      o_axi_arvalid,
-    output logic [COPIES-1:0][7:0] o_axi_arlen,
-    output logic [COPIES-1:0]      o_axi_awvalid,
-    output logic [COPIES-1:0][7:0] o_axi_awlen,
-    output logic [COPIES-1:0]      o_axi_wvalid,
-    output logic [COPIES-1:0]      o_axi_wlast
+    output logic    [COPIES-1:0]      o_done,
+    output status_e [COPIES-1:0]      o_status,
+    output logic    [COPIES-1:0]      o_busy,
+    output logic    [COPIES-1:0]      o_fault,
+    output logic    [COPIES-1:0]      o_desc_req_ready,
+    output logic    [COPIES-1:0]      o_desc_valid,
+    output logic    [COPIES-1:0]      o_comp_req_ready,
+    output logic    [COPIES-1:0]      o_comp_done,
+    output logic    [COPIES-1:0]      o_axi_arvalid,
+    output logic    [COPIES-1:0][7:0] o_axi_arlen,
+    output logic    [COPIES-1:0]      o_axi_awvalid,
+    output logic    [COPIES-1:0][7:0] o_axi_awlen,
+    output logic    [COPIES-1:0]      o_axi_wvalid,
+    output logic    [COPIES-1:0]      o_axi_wlast
 );
 
   // OUTPUTS OF BOTH COPIES
@@ -80,6 +81,7 @@ module dhk_dma_miter
   logic    [COPIES-1:0]                 axi_rready;
 
   assign o_done = done;
+  assign o_status = status;
   assign o_busy = busy;
   assign o_fault = fault;
   assign o_desc_req_ready = desc_req_ready;

@@ -17,6 +17,10 @@ namespace {
 
 constexpr int Q = 3329;
 constexpr int CYCLES = 300000;
+constexpr int BUFFER_WORDS = 98;  // 1568 bytes of 16
+constexpr int WORD_BITS = 128;
+constexpr int ST_OK = 0;
+constexpr int ST_EK_MODULUS = 6;
 
 enum Op { DMA_LOAD = 0, DMA_WRITE = 1, DMA_STORE_K = 2, DMA_STREAM = 3, DMA_PACK = 4, DMA_ABORT = 5 };
 enum Format {
@@ -30,6 +34,61 @@ enum Format {
 };
 
 const int WIDTHS[] = {1, 4, 5, 10, 11};
+
+// BUFFER MODEL
+// What both copies are known to hold in a buffer word. A checked stream is issued only where
+// this decides its verdict, so that m_ek_modulus_public holds. Every 12-bit field of a stream
+// has its top bit at a position of 3 mod 4, which is clear in a low word, and an encoded word
+// read at the phase it was packed at holds only values below q.
+enum Kind { KIND_UNKNOWN, KIND_LOW, KIND_FLAGGED, KIND_ENCODED };  // encoded plus phase
+
+// Read data of one LOAD in both copies: free, bits 3 mod 4 clear, or bits 0 to 23 set
+enum Fill { FILL_FREE, FILL_LOW, FILL_FLAGGED };
+
+constexpr uint32_t LOW_MASK = 0x77777777u;
+constexpr uint32_t FLAG_BITS = 0x00FFFFFFu;
+
+int part_beats(int part, int pset) {
+  const int k = pset + 2;
+  const int du = pset == 2 ? 11 : 10;
+  const int dv = pset == 2 ? 5 : 4;
+  switch (part) {
+    case 0: return 32 * (du * k + dv) / 16;
+    case 2: return 384 * k / 16;
+    case 4: return 4;
+    default: return (384 * k + 32) / 16;
+  }
+}
+
+int item_bits(int format, int width) {
+  if (format == FMT_WORD) return 64;
+  if (format == FMT_DECODE_CHECK || format == FMT_DECODE_REDUCE || format == FMT_ENCODE) return 12;
+  return width;
+}
+
+int words_of(int format, int width, int count) {
+  return (item_bits(format, width) * count + WORD_BITS - 1) / WORD_BITS;
+}
+
+// Both copies flag a field (1), neither does (0), or the model cannot tell (-1)
+int verdict(const int* kind, int first, int count) {
+  bool all_low = true;
+  for (int k = 0; k < count; ++k) {
+    const int start = first * WORD_BITS + 12 * k;
+    const int low = kind[start / WORD_BITS];
+    const int high = kind[(start + 11) / WORD_BITS];
+    if (low == KIND_FLAGGED && start % WORD_BITS + 12 <= 24) return 1;
+    const bool aligned = low == KIND_ENCODED + first % 3 && high == low;
+    if (high != KIND_LOW && !aligned) all_low = false;
+  }
+  return all_low ? 0 : -1;
+}
+
+struct Region {
+  int first;
+  int words;
+  int kind;
+};
 
 uint64_t pack(int op, int part, int pset, uint32_t addr, int format, int width, int word, int count) {
   return uint64_t(op) << 60 | uint64_t(part) << 57 | uint64_t(pset) << 55 | uint64_t(addr) << 23 |
@@ -66,7 +125,34 @@ int main(int argc, char** argv) {
   int wipe_left = 0;  // cycles of the buffer wipe after reset
   int stop_left = 0;
 
+  int kind[BUFFER_WORDS];
+  int open_op = -1;
+  bool aborting = false;
+  bool read_error = false;
+  bool buffer_secret = false;
+  int fill = FILL_FREE;
+  int expect = -1;  // verdict of an open checked stream
+  Region written = {0, 0, KIND_UNKNOWN};
+  long verdicts[2] = {};
+  long undecided = 0;
+
+  // Words an open command may write take its kind only once it ends cleanly
+  auto claim = [&](Region region) {
+    for (int w = region.first; w < region.first + region.words; ++w) {
+      if (kind[w] != region.kind) kind[w] = KIND_UNKNOWN;
+    }
+    written = region;
+  };
+
   auto reset_state = [&]() {
+    // The reset wipe clears every word
+    for (int w = 0; w < BUFFER_WORDS; ++w) kind[w] = KIND_LOW;
+    open_op = -1;
+    aborting = false;
+    buffer_secret = false;
+    fill = FILL_FREE;
+    expect = -1;
+    written.words = 0;
     reads.clear();
     writes.clear();
     answers.clear();
@@ -102,6 +188,21 @@ int main(int argc, char** argv) {
     }
 
     dut.i_rst_n = !in_reset;
+    if (!in_reset && (dut.o_done & 1)) {
+      if (!aborting && !(open_op == DMA_LOAD && read_error)) {
+        for (int w = written.first; w < written.first + written.words; ++w) kind[w] = written.kind;
+      }
+      if (!aborting && open_op == DMA_STREAM && expect >= 0) {
+        TB_CHECK((dut.o_status & 0xFF) == (expect ? ST_EK_MODULUS : ST_OK),
+                 "checked stream status %d, expected %d at %d", dut.o_status & 0xFF, expect, cycle);
+        ++verdicts[expect];
+      }
+      open_op = -1;
+      aborting = false;
+      fill = FILL_FREE;
+      expect = -1;
+      written.words = 0;
+    }
     if (in_reset) reset_state();
     if (dut.o_done & 1) cmd_open = false;
     if (in_reset) wipe_left = 100;
@@ -122,6 +223,12 @@ int main(int argc, char** argv) {
       dut.i_cmd = pack(DMA_ABORT, 0, 0, 0, 0, 0, 0, 0);
       cmd_open = true;
       ++issued[DMA_ABORT];
+      // The wipe clears words and a cut command leaves its words part written
+      for (int w = 0; w < BUFFER_WORDS; ++w) {
+        if (kind[w] != KIND_LOW) kind[w] = KIND_UNKNOWN;
+      }
+      aborting = true;
+      buffer_secret = false;
     } else if (!in_reset && wipe_left == 0 && !cmd_open && !(dut.o_done & 1) && chance(20)) {
       const int op = int(rng() % 5);
       uint32_t addr = uint32_t(rng()) & 0xFFFF0000u;
@@ -130,14 +237,28 @@ int main(int argc, char** argv) {
       int width = 0;
       int count = 0;
       int word = 0;
+      const int part = int(rng() % 5);
+      const int pset = int(rng() % 3);
       if (op == DMA_STREAM) {
-        // A checked stream is long enough that both copies hold a field of q or more, as
-        // m_ek_modulus_public needs
-        format = int(rng() % 5);
+        format = chance(4) ? FMT_DECODE_CHECK : int(rng() % 5);
         width = WIDTHS[rng() % 5];
         count = format == FMT_WORD ? 1 + int(rng() % 150) : 1 + int(rng() % 256);
-        if (format == FMT_DECODE_CHECK) count = 192 + int(rng() % 65);
         word = int(rng() % 16);
+        // A checked stream starts where the model knows that both copies flag a field or
+        // that neither does, as m_ek_modulus_public needs
+        if (format == FMT_DECODE_CHECK) {
+          expect = verdict(kind, word, count);
+          for (int tries = 0; expect < 0 && tries < 16; ++tries) {
+            word = int(rng() % 16);
+            expect = verdict(kind, word, count);
+          }
+          if (expect < 0) {
+            format = FMT_DECODE_REDUCE;
+            ++undecided;
+          }
+        }
+        // The stream of a secret buffer zeroes every word it reads
+        if (buffer_secret) claim({word, words_of(format, width, count), KIND_LOW});
         stream_items += count;
       } else if (op == DMA_PACK) {
         const int pick = int(rng() % 3);
@@ -145,9 +266,18 @@ int main(int argc, char** argv) {
         width = WIDTHS[rng() % 5];
         count = format == FMT_WORD ? 2 * (1 + int(rng() % 50)) : 256;
         word = int(rng() % 40);
+        const int packed = format == FMT_ENCODE ? KIND_ENCODED + word % 3 : KIND_UNKNOWN;
+        claim({word, words_of(format, width, count), packed});
+      } else if (op == DMA_LOAD) {
+        fill = int(rng() % 3);
+        read_error = false;
+        const int loaded = fill == FILL_LOW ? KIND_LOW : fill == FILL_FLAGGED ? KIND_FLAGGED : KIND_UNKNOWN;
+        claim({0, part_beats(part, pset), loaded});
       }
+      if (op != DMA_STREAM) buffer_secret = op == DMA_LOAD && (part == 2 || part == 4);
+      open_op = op;
       dut.i_cmd_valid = 1;
-      dut.i_cmd = pack(op, int(rng() % 5), int(rng() % 3), addr, format, width, word, count);
+      dut.i_cmd = pack(op, part, pset, addr, format, width, word, count);
       if (op == DMA_STORE_K) {
         for (int w = 0; w < 16; ++w) dut.i_key[w] = uint32_t(rng());
       }
@@ -184,7 +314,13 @@ int main(int argc, char** argv) {
     dut.i_axi_rvalid = 0;
     dut.i_axi_rlast = 0;
     dut.i_axi_rresp = 0;
-    for (int w = 0; w < 8; ++w) dut.i_axi_rdata[w] = uint32_t(rng());
+    for (int w = 0; w < 8; ++w) {
+      dut.i_axi_rdata[w] = uint32_t(rng()) & (fill == FILL_LOW ? LOW_MASK : ~0u);
+    }
+    if (fill == FILL_FLAGGED) {
+      dut.i_axi_rdata[0] |= FLAG_BITS;
+      dut.i_axi_rdata[4] |= FLAG_BITS;
+    }
     if (!reads.empty()) {
       if (reads.front().delay > 0) {
         --reads.front().delay;
@@ -192,6 +328,7 @@ int main(int argc, char** argv) {
         dut.i_axi_rvalid = 1;
         dut.i_axi_rlast = read_beat == reads.front().beats - 1;
         dut.i_axi_rresp = chance(3000) ? 2 : 0;
+        if (dut.i_axi_rresp) read_error = true;
       }
     }
 
@@ -246,9 +383,12 @@ int main(int argc, char** argv) {
   for (int op = 0; op < 6; ++op) TB_CHECK(issued[op] > 20, "op %d issued %ld times", op, issued[op]);
   TB_CHECK(bursts > 1000, "%ld bursts", bursts);
   TB_CHECK(stops > 100, "%ld stops", stops);
+  TB_CHECK(verdicts[0] > 10 && verdicts[1] > 10, "checked streams %ld OK, %ld EK_MODULUS", verdicts[0],
+           verdicts[1]);
   std::printf("LOAD %ld, WRITE %ld, STORE_K %ld, STREAM %ld, PACK %ld, ABORT %ld, bursts %ld, "
-              "stream items %ld\n",
-              issued[0], issued[1], issued[2], issued[3], issued[4], issued[5], bursts, stream_items);
+              "stream items %ld, checked streams %ld OK and %ld EK_MODULUS, %ld left unchecked\n",
+              issued[0], issued[1], issued[2], issued[3], issued[4], issued[5], bursts, stream_items,
+              verdicts[0], verdicts[1], undecided);
   dut.final();
   return tb::finish("dma_miter_sva", tb_checks);
 }
