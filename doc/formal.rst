@@ -508,7 +508,7 @@ only through the outcomes that the named assumptions cover.
        macro read data
      - ``m_ek_modulus_public``, and the rules ``m_read_answered``, ``m_write_answered``
      - smtbmc yices, k-induction
-     - pass, unbounded (depth 4), 14 to 23 s
+     - pass, unbounded (depth 4), 8 to 23 s
    * - dhk_keyslot
      - ``o_s_valid``, ``o_z_valid``, ``o_t_valid``, ``o_word_valid``, ``o_key_mem_valid``,
        ``o_kb_valid`` (``o_kb_tag`` while valid), ``o_key_done``, ``o_kb_timeout``,
@@ -733,8 +733,8 @@ share.
      - dhk_dma_miter
      - LOAD, WRITE, STORE_K, STREAM, PACK and ABORT, ring requests, one in-order memory
        with random stalls and rare error responses, own read data, keys, coefficients and
-       words per copy. Checked streams are at least 192 fields long, so that with random
-       data both copies flag a field of q or more and ``m_ek_modulus_public`` holds.
+       words per copy. FMT_DECODE_CHECK streams only where the buffer model decides the
+       verdict (see below).
    * - ``keyslot_miter_sva``
      - dhk_keyslot_miter
      - IMPORT with full dk streams and one hash verdict shared by both copies, OPEN,
@@ -750,6 +750,45 @@ share.
      - dhk_xof_miter
      - RHO, SAMPLE (with and without a drain), DRAIN and HASH of all three ek lengths,
        own rho and ek words per copy
+
+The twin of the dhk_dma miter has to keep ``m_ek_modulus_public``, which is a rule on
+the buffer contents rather than on a port. Every LOAD reads one of three kinds of data,
+chosen once for both copies:
+
+* free data,
+* low data, with every bit at a position of 3 mod 4 clear,
+* flagged data, with bits 0 to 23 of every beat set.
+
+The top bit of every 12-bit field of a stream sits at a position of 3 mod 4, so a field
+whose top bit lies in a low word is below q in both copies, and a stream that reads the
+first 24 bits of a flagged word meets a field of 0xFFF in both. A word written by an
+FMT_ENCODE PACK holds values below q when a stream reads it at the phase it was packed at
+(first words equal mod 3). The harness keeps the kind of every buffer word through LOAD,
+PACK, the scrub of a secret stream, ABORT and the reset wipe, and a word that a cut
+command may have written becomes free. It starts an FMT_DECODE_CHECK stream only at a
+first word where these kinds decide the verdict for both copies, and sends any other
+checked stream as FMT_DECODE_REDUCE. It checks ``o_status`` of every checked stream
+against that verdict, and a run must check more than ten streams of each verdict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - ``dma_miter_sva`` seeds
+     - result
+     - checked streams per run
+   * - 3907 (``seeds.txt``)
+     - pass
+     - 47 OK, 25 EK_MODULUS, 72 sent as FMT_DECODE_REDUCE
+   * - 1 to 400, one run each
+     - pass
+     - at least 26 OK and 16 EK_MODULUS, on average 44 OK, 37 EK_MODULUS and 54 sent as
+       FMT_DECODE_REDUCE
+
+A run takes about 1.5 s. A stream over free data, or over data packed in another format,
+never runs as FMT_DECODE_CHECK in this test, because nothing makes its verdict equal in
+the two copies. The verdict itself is checked against the reference model on ek vectors by
+the ``dma`` unit test.
 
 No planted fault was run against ``miter_sva``. The assertions inside the unit RTL are
 not part of the formal runs, because the units are read with ``SYNTHESIS`` defined, but

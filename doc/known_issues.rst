@@ -137,12 +137,13 @@ Design weaknesses
 * After a fault the waits of the job end at once, so later steps before the
   next barrier can still issue commands to a unit that is running, which
   drops them and reports the fault again.
-* ``dma_miter_sva`` fails on some seeds other than its committed one (33, 35
-  and 36 among those tried, 35 and 36 also before this change), because its
-  stimulus can break the assumption that both copies reach the same
-  EK_MODULUS verdict. The committed seed passes. The proof ``dma_axi`` cuts
-  the state of the buffer wipe free, so the wipe is checked in simulation and
-  by the miter only.
+* ``dma_miter_sva`` runs an FMT_DECODE_CHECK stream only where its model of
+  the buffer decides that both copies reach the same EK_MODULUS verdict, so
+  a checked stream over free read data or over words packed in another
+  format is never run in it. It passes on its committed seed and on seeds 1
+  to 400.
+* The proof ``dma_axi`` cuts the state of the buffer wipe free, so the wipe is
+  checked in simulation and by the miter only.
 * Two equivalent mutants (M17, M18) are waived with a written reason, because
   their equivalence proofs did not finish in time. M24 is proved equivalent
   with eqy.
