@@ -329,6 +329,85 @@ module dhk_dma_check
   assign checking = i_rst_n && checking_r;
 
   // ======================================================================
+  // BUFFER WIPE
+  // ======================================================================
+  // Words of s-hat or of H(ek) and z that the R channel wrote into the buffer and that
+  // nothing has overwritten since. They start free, because the buffer keeps its contents
+  // through a reset.
+  logic [BUFFER_WORDS-1:0] secret_words_r;
+  logic secret_load_r;  // LOAD of s-hat or of H(ek) and z running, not aborted
+  logic [7:0] secret_beats_r;  // its beats, from the dk layout of FIPS 203
+  logic abort_open_r;
+  logic secret_write;
+
+  function automatic logic [7:0] secret_beats(dma_part_e part, logic [1:0] pset);
+    return part == PART_DK_HZ ? 8'd4 : 8'(24 * (32'(pset) + 2));
+  endfunction
+
+  assign secret_write = u_dut.load_beat && secret_load_r && u_dut.load_addr_r < secret_beats_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      secret_load_r <= 1'b0;
+      abort_open_r  <= 1'b0;
+    end else if (i_cmd_valid) begin
+      secret_load_r <= i_cmd.op == DMA_LOAD && i_cmd.part inside {PART_DK_S, PART_DK_HZ};
+      abort_open_r  <= i_cmd.op == DMA_ABORT;
+    end else if (o_done) begin
+      secret_load_r <= 1'b0;
+      abort_open_r  <= 1'b0;
+    end
+    if (i_cmd_valid && i_cmd.op == DMA_LOAD) begin
+      secret_beats_r <= secret_beats(i_cmd.part, i_cmd.pset);
+    end
+    for (int w = 0; w < BUFFER_WORDS; w++) begin
+      if (secret_write && 32'(u_dut.load_addr_r) == w) begin
+        secret_words_r[w] <= 1'b1;
+      end else if (u_dut.ram_en && u_dut.ram_we && 32'(u_dut.ram_addr) == w) begin
+        secret_words_r[w] <= 1'b0;
+      end
+    end
+  end
+
+  logic p_wipe_covers;
+  logic p_wipe_write;
+  logic p_wipe_alone;
+  logic p_wipe_idle;
+  logic p_secret_load;
+  logic p_wipe_clear;
+
+  // Every secret word lies in the range still to be wiped, at or above the wipe counter
+  always_comb begin
+    p_wipe_covers = 1'b1;
+    for (int w = 0; w < BUFFER_WORDS; w++) begin
+      if (secret_words_r[w] && (w >= 32'(u_dut.secret_high_r)
+          || (u_dut.wipe_active_r && w < 32'(u_dut.wipe_addr_r)))) begin
+        p_wipe_covers = 1'b0;
+      end
+    end
+    p_wipe_clear = !(u_dut.wipe_flush_r || (o_done && abort_open_r)) || secret_words_r == '0;
+    p_wipe_write = !u_dut.wipe_active_r || (u_dut.ram_en && u_dut.ram_we
+        && u_dut.ram_addr == u_dut.wipe_addr_r && u_dut.ram_wr_data == '0
+        && u_dut.wipe_addr_r < u_dut.secret_high_r);
+
+    // Strengthening for induction: a wipe runs alone, nothing scrubs in this environment,
+    // and the job registers agree with the commands
+    p_wipe_alone = !u_dut.wipe_active_r || ((!u_dut.job_active_r || u_dut.aborting_r)
+        && {1'b0, u_dut.feed_addr_r} == u_dut.feed_limit_r && !u_dut.write_burst_valid
+        && !secret_load_r);
+    p_wipe_idle = !u_dut.u_unpack.active_r && !u_dut.u_unpack.arrive_r
+        && !u_dut.u_unpack.flush_r && !u_dut.u_pack.s1_valid_r && !u_dut.u_pack.s2_valid_r
+        && u_dut.secret_low_r == '0 && 32'(u_dut.secret_high_r) <= BUFFER_WORDS
+        && (!u_dut.wipe_pending_r || u_dut.aborting_r)
+        && (!u_dut.aborting_r || u_dut.job_active_r)
+        && (!u_dut.job_active_r || cmd_open_r)
+        && (!abort_open_r || u_dut.aborting_r || u_dut.done_r);
+    p_secret_load = !secret_load_r || (((u_dut.job_active_r && u_dut.job_op_r == DMA_LOAD
+        && !u_dut.aborting_r) || u_dut.done_r) && secret_beats_r != 0
+        && secret_beats_r <= 8'(u_dut.secret_high_r));
+  end
+
+  // ======================================================================
   // PROPERTIES
   // ======================================================================
   logic ar_stall_r;
@@ -579,8 +658,9 @@ module dhk_dma_check
   assume property (@(posedge i_clk) !i_rst_n || !i_cmd_valid || i_cmd.op == DMA_ABORT
       || (!cmd_open_r && !u_dut.wipe_active_r && !u_dut.wipe_flush_r));
 
-  // The proof script cuts the wipe state free, because the reset wipe alone outlasts the
-  // depth of the proof. A wipe then runs only inside an ABORT and may end at any time.
+  // The bmc and cover tasks cut the wipe state free, because the reset wipe alone outlasts
+  // their depth. A wipe then runs only inside an ABORT and may end at any time. The wipe
+  // task keeps that state and drops this rule.
   m_wipe_in_abort :
   assume property (@(posedge i_clk) !i_rst_n || !u_dut.wipe_active_r || u_dut.aborting_r);
   m_ring_aligned :
@@ -634,6 +714,19 @@ module dhk_dma_check
   assert property (@(posedge i_clk) !checking || p_ring_track);
   a_job_track :
   assert property (@(posedge i_clk) !checking || p_job_track);
+
+  a_wipe_covers :
+  assert property (@(posedge i_clk) !checking || p_wipe_covers);
+  a_wipe_write :
+  assert property (@(posedge i_clk) !checking || p_wipe_write);
+  a_wipe_alone :
+  assert property (@(posedge i_clk) !checking || p_wipe_alone);
+  a_wipe_idle :
+  assert property (@(posedge i_clk) !checking || p_wipe_idle);
+  a_wipe_secret_load :
+  assert property (@(posedge i_clk) !checking || p_secret_load);
+  a_wipe_clear :
+  assert property (@(posedge i_clk) !checking || p_wipe_clear);
 
   c_eight_reads :
   cover property (@(posedge i_clk) checking && 32'(reads_out_r) == AXI_READS_MAX);
@@ -726,6 +819,21 @@ module dhk_dma_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_ring_track);
   a_job_track :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) p_job_track);
+  a_wipe_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_wipe_covers);
+  a_wipe_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dut.wipe_active_r |-> u_dut.ram_en && u_dut.ram_we && u_dut.ram_addr == u_dut.wipe_addr_r
+      && u_dut.ram_wr_data == '0 && u_dut.wipe_addr_r < u_dut.secret_high_r);
+  a_wipe_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_wipe_alone);
+  a_wipe_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_wipe_idle);
+  a_wipe_secret_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) p_secret_load);
+  a_wipe_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dut.wipe_flush_r || (o_done && abort_open_r) |-> secret_words_r == '0);
 `endif
 
 endmodule
