@@ -103,14 +103,23 @@ the stated number of cycles after reset.
        an open command
      - bmc
      - 11
-     - pass
+     - pass, 88 to 102 s
    * - dhk_dma
      - dma_axi.sby ``cover``
      - eight reads in flight (step 11), a burst cut at a page end (step 3), a descriptor
        and a record (step 6)
      - cover
      - 24
-     - pass
+     - pass, 6 s
+   * - dhk_dma
+     - dma_axi.sby ``wipe``
+     - a buffer word that the R channel writes during a LOAD of s-hat or of H(ek) and z
+       stays inside the range left to wipe until it is overwritten, a running wipe
+       writes zero at its counter inside that range, and no such word is left when a
+       wipe ends or an ABORT reports done (see Buffer wipe)
+     - prove
+     - 3
+     - pass, 5 s
    * - dhk_dma_fifo
      - dma_fifo.sby ``depth8``, ``depth3``, ``depth2``, ``depth1``
      - count and flags, a chosen word leaves in order with its data, nothing lost or
@@ -313,6 +322,46 @@ allows a record during a soft reset only for those jobs, and asserts
 ``a_soft_after_records``, so the rings are never rewound while one of them is unwritten.
 ``host_sva`` drops its expected records at the rewind that the checker reports rather than
 at the CTRL write.
+
+Buffer wipe
+-----------
+
+The ``bmc`` and ``cover`` tasks of ``dma_axi.sby`` cut ``wipe_active_r`` and
+``secret_high_r`` free and assume that a wipe runs only inside an ABORT, because the reset
+wipe of 98 words outlasts their depth. The ``wipe`` task keeps the whole wipe state, drops
+that assumption and every assertion of the checker but its own, and proves the wipe by
+k-induction under the same environment.
+
+The checker keeps one flag for each of the 98 buffer words. A flag is set when
+``load_beat`` writes the word during a LOAD of PART_DK_S or PART_DK_HZ, at a beat below
+the part length of FIPS 203 (24 k beats for s-hat, 4 for H(ek) and z), and cleared by any
+other write to the word. The flags start free, because the buffer keeps its contents
+through a reset. The task proves these assertions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - assertion
+     - statement
+   * - ``a_wipe_covers``
+     - every flagged word lies below ``secret_high_r`` and, while a wipe runs, at or
+       above ``wipe_addr_r``
+   * - ``a_wipe_write``
+     - while a wipe runs, the buffer port writes zero at ``wipe_addr_r``, which lies
+       below ``secret_high_r``
+   * - ``a_wipe_clear``
+     - no word is flagged in the cycle after the last wipe write, nor when an ABORT
+       reports done
+   * - ``a_wipe_alone``, ``a_wipe_idle``, ``a_wipe_secret_load``
+     - strengthening for the induction: a wipe runs with no job but an ABORT, no write
+       burst and no buffer feed, the stream and pack engines stay idle, an ABORT owing a
+       wipe is running, and a running secret LOAD lies inside ``secret_high_r``
+
+Each of four faults in a copy of dhk_dma leaves the task not proved: a wipe that ends one
+word early, a counter that steps by two, H(ek) and z left out of the secret range, and an
+ABORT that reports done before its wipe. They fail the induction step, not the base case,
+because at depth 3 the base case ends inside the reset wipe.
 
 Engine miter
 ------------
@@ -797,6 +846,11 @@ they run in these tests and in every unit and top-level test.
 What is not proved
 ------------------
 
+* The ``wipe`` task runs without STREAM and PACK, as the other dhk_dma tasks do, so the
+  scrub of a secret stream, which moves ``secret_low_r``, is checked in simulation and by
+  the miter only. It also takes the written word from ``load_addr_r``, so a beat written
+  to the wrong word is left to the unit test, and a beat past the end of its part to the
+  assertion ``a_load_in_buffer`` in simulation.
 * dhk_dma is bounded at 11 cycles, so it says nothing about later bursts. Eight reads
   are first in flight at step 11, so a ninth read beyond the limit is outside the bound
   and the read and write limits rest on ``dma_sva``. STREAM and PACK are left out of the

@@ -142,8 +142,10 @@ Design weaknesses
   a checked stream over free read data or over words packed in another
   format is never run in it. It passes on its committed seed and on seeds 1
   to 400.
-* The proof ``dma_axi`` cuts the state of the buffer wipe free, so the wipe is
-  checked in simulation and by the miter only.
+* The ``wipe`` task of ``dma_axi`` proves that the buffer wipe clears every
+  word of s-hat and of H(ek) and z loaded from memory, but without STREAM and
+  PACK, so the scrub of a secret stream is checked in simulation and by the
+  miter only. The ``bmc`` and ``cover`` tasks still cut the wipe state free.
 * Two equivalent mutants (M17, M18) are waived with a written reason, because
   their equivalence proofs did not finish in time. M24 is proved equivalent
   with eqy.
