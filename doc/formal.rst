@@ -103,14 +103,23 @@ the stated number of cycles after reset.
        an open command
      - bmc
      - 11
-     - pass
+     - pass, 88 to 102 s
    * - dhk_dma
      - dma_axi.sby ``cover``
      - eight reads in flight (step 11), a burst cut at a page end (step 3), a descriptor
        and a record (step 6)
      - cover
      - 24
-     - pass
+     - pass, 6 s
+   * - dhk_dma
+     - dma_axi.sby ``wipe``
+     - a buffer word that the R channel writes during a LOAD of s-hat or of H(ek) and z
+       stays inside the range left to wipe until it is overwritten, a running wipe
+       writes zero at its counter inside that range, and no such word is left when a
+       wipe ends or an ABORT reports done (see Buffer wipe)
+     - prove
+     - 3
+     - pass, 5 s
    * - dhk_dma_fifo
      - dma_fifo.sby ``depth8``, ``depth3``, ``depth2``, ``depth1``
      - count and flags, a chosen word leaves in order with its data, nothing lost or
@@ -315,6 +324,46 @@ allows a record during a soft reset only for those jobs, and asserts
 ``host_sva`` drops its expected records at the rewind that the checker reports rather than
 at the CTRL write.
 
+Buffer wipe
+-----------
+
+The ``bmc`` and ``cover`` tasks of ``dma_axi.sby`` cut ``wipe_active_r`` and
+``secret_high_r`` free and assume that a wipe runs only inside an ABORT, because the reset
+wipe of 98 words outlasts their depth. The ``wipe`` task keeps the whole wipe state, drops
+that assumption and every assertion of the checker but its own, and proves the wipe by
+k-induction under the same environment.
+
+The checker keeps one flag for each of the 98 buffer words. A flag is set when
+``load_beat`` writes the word during a LOAD of PART_DK_S or PART_DK_HZ, at a beat below
+the part length of FIPS 203 (24 k beats for s-hat, 4 for H(ek) and z), and cleared by any
+other write to the word. The flags start free, because the buffer keeps its contents
+through a reset. The task proves these assertions:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - assertion
+     - statement
+   * - ``a_wipe_covers``
+     - every flagged word lies below ``secret_high_r`` and, while a wipe runs, at or
+       above ``wipe_addr_r``
+   * - ``a_wipe_write``
+     - while a wipe runs, the buffer port writes zero at ``wipe_addr_r``, which lies
+       below ``secret_high_r``
+   * - ``a_wipe_clear``
+     - no word is flagged in the cycle after the last wipe write, nor when an ABORT
+       reports done
+   * - ``a_wipe_alone``, ``a_wipe_idle``, ``a_wipe_secret_load``
+     - strengthening for the induction: a wipe runs with no job but an ABORT, no write
+       burst and no buffer feed, the stream and pack engines stay idle, an ABORT owing a
+       wipe is running, and a running secret LOAD lies inside ``secret_high_r``
+
+Each of four faults in a copy of dhk_dma leaves the task not proved: a wipe that ends one
+word early, a counter that steps by two, H(ek) and z left out of the secret range, and an
+ABORT that reports done before its wipe. They fail the induction step, not the base case,
+because at depth 3 the base case ends inside the reset wipe.
+
 Engine miter
 ------------
 
@@ -509,7 +558,7 @@ only through the outcomes that the named assumptions cover.
        macro read data
      - ``m_ek_modulus_public``, and the rules ``m_read_answered``, ``m_write_answered``
      - smtbmc yices, k-induction
-     - pass, unbounded (depth 4), 14 to 23 s
+     - pass, unbounded (depth 4), 8 to 23 s
    * - dhk_keyslot
      - ``o_s_valid``, ``o_z_valid``, ``o_t_valid``, ``o_word_valid``, ``o_key_mem_valid``,
        ``o_kb_valid`` (``o_kb_tag`` while valid), ``o_key_done``, ``o_kb_timeout``,
@@ -737,8 +786,8 @@ share.
      - dhk_dma_miter
      - LOAD, WRITE, STORE_K, STREAM, PACK and ABORT, ring requests, one in-order memory
        with random stalls and rare error responses, own read data, keys, coefficients and
-       words per copy. Checked streams are at least 192 fields long, so that with random
-       data both copies flag a field of q or more and ``m_ek_modulus_public`` holds.
+       words per copy. FMT_DECODE_CHECK streams only where the buffer model decides the
+       verdict (see below).
    * - ``keyslot_miter_sva``
      - dhk_keyslot_miter
      - IMPORT with full dk streams and one hash verdict shared by both copies, OPEN,
@@ -755,6 +804,45 @@ share.
      - RHO, SAMPLE (with and without a drain), DRAIN and HASH of all three ek lengths,
        own rho and ek words per copy
 
+The twin of the dhk_dma miter has to keep ``m_ek_modulus_public``, which is a rule on
+the buffer contents rather than on a port. Every LOAD reads one of three kinds of data,
+chosen once for both copies:
+
+* free data,
+* low data, with every bit at a position of 3 mod 4 clear,
+* flagged data, with bits 0 to 23 of every beat set.
+
+The top bit of every 12-bit field of a stream sits at a position of 3 mod 4, so a field
+whose top bit lies in a low word is below q in both copies, and a stream that reads the
+first 24 bits of a flagged word meets a field of 0xFFF in both. A word written by an
+FMT_ENCODE PACK holds values below q when a stream reads it at the phase it was packed at
+(first words equal mod 3). The harness keeps the kind of every buffer word through LOAD,
+PACK, the scrub of a secret stream, ABORT and the reset wipe, and a word that a cut
+command may have written becomes free. It starts an FMT_DECODE_CHECK stream only at a
+first word where these kinds decide the verdict for both copies, and sends any other
+checked stream as FMT_DECODE_REDUCE. It checks ``o_status`` of every checked stream
+against that verdict, and a run must check more than ten streams of each verdict.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - ``dma_miter_sva`` seeds
+     - result
+     - checked streams per run
+   * - 3907 (``seeds.txt``)
+     - pass
+     - 47 OK, 25 EK_MODULUS, 72 sent as FMT_DECODE_REDUCE
+   * - 1 to 400, one run each
+     - pass
+     - at least 26 OK and 16 EK_MODULUS, on average 44 OK, 37 EK_MODULUS and 54 sent as
+       FMT_DECODE_REDUCE
+
+A run takes about 1.5 s. A stream over free data, or over data packed in another format,
+never runs as FMT_DECODE_CHECK in this test, because nothing makes its verdict equal in
+the two copies. The verdict itself is checked against the reference model on ek vectors by
+the ``dma`` unit test.
+
 No planted fault was run against ``miter_sva``. The assertions inside the unit RTL are
 not part of the formal runs, because the units are read with ``SYNTHESIS`` defined, but
 they run in these tests and in every unit and top-level test.
@@ -762,6 +850,11 @@ they run in these tests and in every unit and top-level test.
 What is not proved
 ------------------
 
+* The ``wipe`` task runs without STREAM and PACK, as the other dhk_dma tasks do, so the
+  scrub of a secret stream, which moves ``secret_low_r``, is checked in simulation and by
+  the miter only. It also takes the written word from ``load_addr_r``, so a beat written
+  to the wrong word is left to the unit test, and a beat past the end of its part to the
+  assertion ``a_load_in_buffer`` in simulation.
 * dhk_dma is bounded at 11 cycles, so it says nothing about later bursts. Eight reads
   are first in flight at step 11, so a ninth read beyond the limit is outside the bound
   and the read and write limits rest on ``dma_sva``. STREAM and PACK are left out of the
