@@ -22,18 +22,6 @@ Failing cases and proofs
   show. ``netlist_check:dhk_poly`` fails check A for the same
   reason (no random input). Its checks B, C and D pass.
 
-* ``top_kbstop``, the 24 cases at O - 2 and O - 1 (abort and soft reset,
-  DECAPS and ENCAPS under the key-bus policy at every set): a stop accepted
-  one or two cycles before the offer does not keep the offer from rising.
-  ``o_kb_valid`` still rises in cycle O, and with ``i_kb_ready`` high the
-  consumer takes the model's K in that cycle, although the interface
-  specification lets only a transfer in the cycle of the stop stand. The job
-  still reports ABORTED, or writes no record after a soft reset, and the next
-  DECAPS is correct. In a run of the DECAPS-512 points with ``i_kb_ready``
-  held low, ``o_kb_valid`` fell three cycles after the CTRL write was
-  accepted at O - 2, O - 1 and O alike. Stops from O - 16 to O - 3 and in
-  cycle O pass.
-
 Targets and measurements
 ------------------------
 
