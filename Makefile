@@ -212,13 +212,14 @@ $(BUILD)/coverage/assertions.vlt: $(RTL_SRC)
 		$(filter-out rtl/macros/%,$(filter %.sv,$(RTL_SRC))); } > $@
 
 # SOAK
-# Outside CI. Each line of the seed list names a random job-mix test and a seed, and at most
-# three runs share the machine.
+# Outside CI. Each line of the seed list names a random job-mix test and a seed, and SOAK_JOBS
+# runs share the machine.
 SOAK_SEEDS := dv/tests/cases/soak_seeds.txt
+SOAK_JOBS ?= 3
 
 soak: $(BUILD)/top/sim
 	@mkdir -p $(BUILD)/soak
-	@awk 'NF == 2' $(SOAK_SEEDS) | xargs -P 3 -L 1 bash -c 'log=$(BUILD)/soak/$$0_$$1.log; \
+	@awk 'NF == 2' $(SOAK_SEEDS) | xargs -P $(SOAK_JOBS) -L 1 bash -c 'log=$(BUILD)/soak/$$0_$$1.log; \
 		$(BUILD)/top/sim +test=$$0 +verilator+seed+$$1 +verilator+rand+reset+2 > $$log 2>&1; status=$$?; \
 		[ $$status = 0 ] && [ "$$(tail -n 1 $$log)" = PASS ] && echo "PASS $$0 $$1" || echo "FAIL $$0 $$1 (log $$log)"' \
 		| tee $(BUILD)/soak/verdicts.txt

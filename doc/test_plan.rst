@@ -598,7 +598,7 @@ Rings of 32 to 128 entries, overlapping buffers and buffers that run past
 0xFFFFFFFF are left to ``top_placement``.
 
 ``make soak`` runs the two tests on the seeds of
-``dv/tests/cases/soak_seeds.txt``, three at a time and outside CI.
+``dv/tests/cases/soak_seeds.txt``, ``SOAK_JOBS`` (default three) at a time and outside CI.
 
 The abort cases of ``top_faults`` each use one zeroize mask, so not every mask
 is run at the top level.
