@@ -563,6 +563,31 @@ earlier jobs left:
 * every write burst of a batch inside the completion ring or an output or K
   buffer of one of its jobs.
 
+The mix also drives the interrupt and the key-bus lock. These draws come from
+a generator of their own, so the job stream of a seed keeps its draws:
+
+* Each batch writes IRQ_ENABLE with a random value, and software reads
+  IRQ_STATUS whenever ``o_irq`` is high and at random times otherwise, then
+  clears all, some or exactly the bits it read, now and then rewriting
+  IRQ_ENABLE.
+* A monitor keeps IRQ_STATUS from the status byte of every record burst and
+  the accepted W1C and IRQ_ENABLE writes, with a cause winning over a clear in
+  the same cycle. Every IRQ_STATUS read must equal it at the cycle the read is
+  accepted. ``o_irq`` is checked in every cycle. It must follow a record from
+  the cycle in which the record's causes read back, and a register write
+  within one cycle of that.
+* About one batch in seven writes KEYBUS_LOCK at a random time after its
+  first doorbell, with 1 or with all ones. The scoreboard judges a job under
+  the lock when the record ahead of it was written after the lock, or its
+  doorbell came after it. A job whose record was issued before the lock is
+  judged without it, and the one running at the lock either way. Under the
+  lock ENCAPS and DECAPS must offer K and never write it, key_addr goes
+  unchecked, and IMPORT and KEYGEN store the key-bus policy, which the
+  STATUS check at the end of the batch sees. A write of zero and any soft
+  reset must leave the lock set. The batch then ends with ``i_rst_n`` at idle,
+  after which KEYBUS_LOCK, IRQ_STATUS, IRQ_ENABLE and STATUS read zero, and
+  the next batch starts from empty slots.
+
 Where the specification leaves a choice, the scoreboard keeps every state it
 allows. A job whose record was being written when an abort took effect may
 report either outcome, and a job that was posted but not yet fetched may or may
@@ -573,12 +598,14 @@ is shown by DECAPS with another set, and its key by later decapsulations.
 
 The mix does not reach the following:
 
-* KEYBUS_LOCK, ``i_rst_n`` under traffic, IRQ_STATUS and ``o_irq``,
+* ``i_rst_n`` under traffic,
 * FATAL, because no descriptor fetch or record write gets an error response,
 * RNG_UNDERFLOW and XOF_LIMIT, which random inputs do not give,
 * rings of 32 to 128 entries,
 * a second abort or soft reset while one is carried out, a ZEROIZE mask
-  written alone, and CTRL writes during the sweep,
+  written alone, and CTRL writes during the sweep, which directed cases of
+  ``top_meet``, ``top_spec`` and ``top_spec_b`` check instead,
+* an IRQ_STATUS.FATAL cause, since the mix never enters FATAL,
 * overlapping buffers, and an out_addr that runs past 0xFFFFFFFF.
 
 ``make soak`` runs the two tests on the seeds of
@@ -900,6 +927,29 @@ key-bus policy. Every STATUS read of the test also checks that bits 3 and
        doorbell. The four geometry registers ignore writes while the
        descriptor waits for the sweep to end, the ZEROIZE then ends OK, and
        the registers take writes again.
+   * - ``abort_during_soft_reset``, ``soft_reset_during_soft_reset``
+     - SOFT_RESET while a DECAPS of slot 0 computes with a refused descriptor
+       queued, then ABORT or SOFT_RESET naming slot 3 while DESC_TAIL shows
+       the first one still carried out. No record is written, IRQ_STATUS
+       stays clear, the counts read zero, a DECAPS posted afterwards ends OK
+       with the model's K, and only slot 3 is left empty.
+   * - ``soft_reset_mask_during_abort``
+     - ABORT while a DECAPS computes with two descriptors queued, then
+       SOFT_RESET naming slot 3 before the abort has written a record. The
+       three ABORTED records are written, DONE and ERROR are set, the counts
+       then read zero and only slot 3 is left empty.
+   * - ``zeroize_mask_alone_during_stops``
+     - A zeroize mask of all four slots written alone during an abort and
+       during a soft reset. Both stops end as they would without it, slots 0,
+       1 and 3 keep their keys and policies, and slot 3 then decapsulates to
+       the model's K.
+   * - ``ctrl_at_sweep_end``
+     - A ZEROIZE posted in the sweep, then a CTRL write accepted in cycle
+       1,926 or 1,927 after ``i_rst_n``. ABORT and SOFT_RESET with a full
+       mask, or SOFT_RESET alone, in cycle 1,926 are ignored and the ZEROIZE
+       ends OK. SOFT_RESET in cycle 1,927 is carried out, so DESC_TAIL reads
+       zero and no record is written. The write is issued its measured
+       latency ahead, and the case fails if it lands in another cycle.
 
 The sweep length is read by polling STATUS, so two sweeps are compared only
 after the same reset and the same polling.

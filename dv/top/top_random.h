@@ -34,7 +34,8 @@ class RandomRun {
         sw(bench),
         test_(test),
         label_(label),
-        rng_(bench.seed() * 13 + 3) {
+        rng_(bench.seed() * 13 + 3),
+        host_rng_(bench.seed() * 29 + 11) {
     for (int i = 1; i < argc; ++i) verbose_ = verbose_ || std::string(argv[i]) == "+trace_jobs";
     for (int pset = 0; pset < 3; ++pset) {
       for (int i = 0; i < 3; ++i) pool_[size_t(pset)].push_back(model_key(pset, bench.seed() * 100 + uint64_t(pset * 10 + i)));
@@ -80,6 +81,10 @@ class RandomRun {
     for (int s = 0; s < 12; ++s) std::printf(" %s %ld", status_name(uint32_t(s)), status_counts_[size_t(s)]);
     std::printf("\n%s: %ld aborts, %ld soft resets, %ld key-bus offers, at most %ld jobs fetched and not completed\n",
                 label_.c_str(), aborts_, soft_resets_, long(bench.keybus->offers().size()), max_queued_);
+    std::printf("%s: %ld batches with KEYBUS_LOCK, %ld jobs judged under it and %ld either way, %ld interrupt rises, "
+                "%ld IRQ_STATUS reads, %ld clears, %ld IRQ_ENABLE writes\n",
+                label_.c_str(), lock_batches_, locked_jobs_, either_lock_jobs_, long(bench.irq_rises.size()),
+                irq_reads_, irq_clears_, irq_enable_writes_);
     return bench.finish();
   }
 
@@ -97,6 +102,7 @@ class RandomRun {
   struct Write {
     uint32_t addr;
     uint64_t cycle;
+    uint32_t status;  // first byte of the first beat, the status of a record
   };
 
   std::string case_name(size_t batch) const {
@@ -108,28 +114,100 @@ class RandomRun {
   uint32_t pick(uint32_t count) { return uint32_t(rng_() % count); }
   bool chance(int percent) { return int(rng_() % 100) < percent; }
 
+  // The interrupt service and the lock draw from their own generator, so that they shift no
+  // draw of the job stream.
+  uint32_t host_pick(uint32_t count) { return uint32_t(host_rng_() % count); }
+  bool host_chance(int percent) { return int(host_rng_() % 100) < percent; }
+
   // MONITOR
   bool in_desc_ring(uint32_t addr) const { return addr >= DESC_RING && addr < DESC_RING + 256 * DHK_DESC_BYTES; }
   bool in_comp_ring(uint32_t addr) const { return addr >= COMP_RING && addr < COMP_RING + 256 * DHK_COMP_BYTES; }
 
   void watch() {
     Vdhk_top* top = bench.top;
-    if (!top->i_rst_n) return;
+    if (!top->i_rst_n) {
+      irq_status_ = irq_enable_ = irq_set_due_ = 0;
+      irq_level_before_ = false;
+      return;
+    }
+    watch_irq();
     if (top->o_axi_arvalid && top->i_axi_arready && in_desc_ring(top->o_axi_araddr)) {
       fetches_.push_back(bench.cycle);
       long queued = long(fetches_.size()) - long(record_b_.size());
       batch_queued_ = std::max(batch_queued_, queued);
     }
-    if (top->o_axi_awvalid && top->i_axi_awready) writes_.push_back({top->o_axi_awaddr, bench.cycle});
+    if (top->o_axi_awvalid && top->i_axi_awready) writes_.push_back({top->o_axi_awaddr, bench.cycle, 0xFF});
+    // W beats follow the address order, and no beat comes before its address
+    if (top->o_axi_wvalid && top->i_axi_wready && w_burst_ < writes_.size()) {
+      if (!w_beat_) writes_[w_burst_].status = top->o_axi_wdata[0] & 0xFF;
+      w_beat_ = true;
+      if (top->o_axi_wlast) {
+        ++w_burst_;
+        w_beat_ = false;
+      }
+    }
     if (top->i_axi_bvalid && top->o_axi_bready && !writes_.empty()) {
       Write write = writes_.front();
       writes_.pop_front();
+      if (w_burst_ > 0) --w_burst_;
       if (in_comp_ring(write.addr)) {
+        // IRQ_STATUS takes the causes of the record in the next cycle
+        irq_set_due_ = DHK_IRQ_DONE_MASK | (write.status != DHK_ST_OK ? DHK_IRQ_ERROR_MASK : 0);
         record_aw_.push_back(write.cycle);
         record_b_.push_back(bench.cycle);
         marks_.push_back(long(bench.entropy->taken().size()));
         arm_entropy();
       }
+    }
+  }
+
+  // INTERRUPT
+  // The IRQ_STATUS seen by a read accepted in this cycle, and the enables, are those left by the
+  // cycles before it. A record sets its causes in the cycle after its write response, and a
+  // register write changes them in the cycle it is accepted, with a cause winning over a clear
+  // in the same cycle. o_irq must show the new condition from the cycle a record's causes read
+  // back, and within one cycle of the readback after a register write.
+  void watch_irq() {
+    Vdhk_top* top = bench.top;
+    uint64_t now = bench.cycle;
+    bool level = (irq_status_ & irq_enable_) != 0;
+    bool lag = level != irq_level_before_ && irq_write_cycle_ + 1 == now;
+    bool irq = top->o_irq != 0;
+    if (irq != level && !(lag && irq == irq_level_before_) && irq_line_errors_++ < 10) {
+      TB_CHECK(false, "o_irq %d in cycle %lu, IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x give %d", int(irq),
+               (unsigned long)now, irq_status_, irq_enable_, int(level));
+    }
+    irq_level_before_ = level;
+
+    if (top->i_axil_arvalid && top->o_axil_arready && (top->i_axil_araddr & 0xFFC) == DHK_REG_IRQ_STATUS) {
+      irq_read_want_ = irq_status_;
+    }
+    if (top->i_axil_wvalid && top->o_axil_wready) lite_wdata_ = top->i_axil_wdata;
+    uint32_t clear = 0;
+    if (bench.write_accept_cycle == now) {
+      uint32_t addr = bench.write_accept_addr & 0xFFC;
+      if (addr == DHK_REG_IRQ_STATUS) clear = lite_wdata_;
+      if (addr == DHK_REG_IRQ_ENABLE) irq_enable_ = lite_wdata_ & IRQ_BITS;
+      if (addr == DHK_REG_IRQ_STATUS || addr == DHK_REG_IRQ_ENABLE) irq_write_cycle_ = now;
+    }
+    irq_status_ = ((irq_status_ & ~clear) | irq_set_due_) & IRQ_BITS;
+    irq_set_due_ = 0;
+  }
+
+  // Software reads IRQ_STATUS, checks it against the causes so far and clears some of them.
+  void service_irq() {
+    uint32_t seen = bench.read(DHK_REG_IRQ_STATUS);
+    ++irq_reads_;
+    TB_CHECK(seen == irq_read_want_, "IRQ_STATUS read 0x%x, records and clears give 0x%x", seen, irq_read_want_);
+    if (host_chance(70)) {
+      uint32_t roll = host_pick(4);
+      uint32_t clear = roll == 0 ? IRQ_BITS : roll == 1 ? host_pick(8) : seen;
+      bench.write_ok(DHK_REG_IRQ_STATUS, clear | (host_chance(10) ? 0xFFFFFFF8u : 0));
+      ++irq_clears_;
+    }
+    if (host_chance(4)) {
+      bench.write_ok(DHK_REG_IRQ_ENABLE, host_pick(8));
+      ++irq_enable_writes_;
     }
   }
 
@@ -317,6 +395,8 @@ class RandomRun {
     bench.keybus->ready_percent = READY[pick(5)];
     keybus_timeout_ = TIMEOUT[pick(bench.keybus->ready_percent == 0 ? 5 : 6)];
     bench.write_ok(DHK_REG_KEYBUS_TIMEOUT, keybus_timeout_);
+    bench.write_ok(DHK_REG_IRQ_ENABLE, host_pick(8));
+    ++irq_enable_writes_;
 
     sw.desc_log2 = chance(15) ? 8 : pick(5);
     sw.comp_log2 = chance(15) ? 8 : pick(5);
@@ -353,6 +433,10 @@ class RandomRun {
     uint64_t stop_after = pick(60000);
     uint32_t stop_mask = chance(50) ? 0 : pick(16);
     uint64_t first_doorbell = NEVER;
+
+    // KEYBUS_LOCK under traffic in some batches, drawn apart from the job stream
+    bool lock_planned = host_chance(LOCK_PERCENT);
+    uint64_t lock_after = host_pick(40000);
 
     uint64_t deadline = bench.cycle + BATCH_LIMIT;
     size_t posted = 0;
@@ -396,7 +480,13 @@ class RandomRun {
         }
       }
 
+      if (lock_planned && first_doorbell != NEVER && bench.cycle >= first_doorbell + lock_after) {
+        lock_planned = false;
+        set_lock();
+      }
+
       collect();
+      if (bench.top->o_irq || host_chance(10)) service_irq();
       bench.ticks(50 + pick(400));
     }
 
@@ -409,6 +499,7 @@ class RandomRun {
         },
         BATCH_LIMIT, "idle engine at the end of a batch");
     for (auto& stop : stops_) zeroize(stop);
+    service_irq();
     uint32_t status = sw.status();
     uint32_t valid = DHK_FIELD(status, STATUS_SLOT_VALID);
     if (verbose_) std::printf("  batch end: STATUS 0x%08x, %zu states\n", status, worlds_.size());
@@ -462,6 +553,53 @@ class RandomRun {
     TB_CHECK(errors_after == errors_before, "%ld protocol errors on the ports in this batch",
              errors_after - errors_before);
     bench.mem->clear_written();
+
+    uint32_t lock = bench.read(DHK_REG_KEYBUS_LOCK);
+    TB_CHECK(lock == (lock_cycle_ != NEVER ? DHK_KEYBUS_LOCK_MASK : 0), "KEYBUS_LOCK reads 0x%x at the end of a batch %s",
+             lock, lock_cycle_ != NEVER ? "that set it" : "that never set it");
+    if (lock_cycle_ != NEVER) clear_lock();
+  }
+
+  // KEYBUS LOCK
+  // Set once in a batch, and kept through soft resets until i_rst_n at the end of the batch.
+  void set_lock() {
+    bench.write_ok(DHK_REG_KEYBUS_LOCK, host_chance(50) ? DHK_KEYBUS_LOCK_MASK : 0xFFFFFFFFu);
+    lock_cycle_ = bench.write_accept_cycle;
+    ++lock_batches_;
+    if (verbose_) std::printf("  KEYBUS_LOCK set at cycle %lu\n", (unsigned long)lock_cycle_);
+    uint32_t lock = bench.read(DHK_REG_KEYBUS_LOCK);
+    TB_CHECK(lock == DHK_KEYBUS_LOCK_MASK, "KEYBUS_LOCK reads 0x%x after it was set", lock);
+  }
+
+  // Only i_rst_n clears the lock. The engine is idle, so the fabric reset loses nothing, and the
+  // next batch starts from empty slots.
+  void clear_lock() {
+    bench.write_ok(DHK_REG_KEYBUS_LOCK, 0);
+    uint32_t lock = bench.read(DHK_REG_KEYBUS_LOCK);
+    TB_CHECK(lock == DHK_KEYBUS_LOCK_MASK, "KEYBUS_LOCK reads 0x%x after a write of zero", lock);
+    sw.power_up();
+    lock_cycle_ = NEVER;
+    uint32_t status = sw.status();
+    TB_CHECK(bench.read(DHK_REG_KEYBUS_LOCK) == 0 && bench.read(DHK_REG_IRQ_STATUS) == 0 &&
+                 bench.read(DHK_REG_IRQ_ENABLE) == 0 && status == 0 && !bench.top->o_irq,
+             "after i_rst_n: KEYBUS_LOCK, IRQ_STATUS, IRQ_ENABLE or STATUS (0x%08x) not at reset, or o_irq high", status);
+    new_epoch();
+    worlds_.assign(1, Slots{});
+    plan_ = Slots{};
+  }
+
+  enum class LockClass { OFF, ON, EITHER };
+
+  // The lock applies to a job whose checks run after the write. They run after the record of
+  // the job ahead and before the job's own record is issued.
+  LockClass lock_class(const RandomJob& job) const {
+    if (lock_cycle_ == NEVER) return LockClass::OFF;
+    size_t n = job.number;
+    uint64_t previous_b = n == 0 ? 0 : (n - 1 < record_b_.size() ? record_b_[n - 1] : NEVER);
+    uint64_t aw = n < record_aw_.size() ? record_aw_[n] : NEVER;
+    if (job.doorbell_cycle > lock_cycle_ || (previous_b != NEVER && previous_b >= lock_cycle_)) return LockClass::ON;
+    if (aw < lock_cycle_) return LockClass::OFF;
+    return LockClass::EITHER;
   }
 
   // Four ZEROIZE jobs start the next batch from empty slots, so that it is judged on its own.
@@ -598,22 +736,34 @@ class RandomRun {
     // A job that runs after an abort sees the abort's zeroize
     if (after && record->status != DHK_ST_ABORTED) zeroize(*after);
 
+    LockClass lock = lock_class(job);
+    if (lock == LockClass::ON) ++locked_jobs_;
+    if (lock == LockClass::EITHER) ++either_lock_jobs_;
+    job.keybus_lock = lock == LockClass::ON;
+    std::vector<RandomJob> variants(1, job);
+    if (lock == LockClass::EITHER) {
+      variants.push_back(job);
+      variants.back().keybus_lock = true;
+    }
+
     Observed seen = observe(job, record);
     if (verbose_) {
       Outcome want = predict(job, worlds_.front(), seen);
-      std::printf("  %s policy %u fault %d/%ld: %s, expected %s, abort class %d, running %d, %zu states, %zu words, cycle %lu\n",
+      std::printf("  %s policy %u fault %d/%ld: %s, expected %s, abort class %d, running %d, lock %d, %zu states, %zu words, cycle %lu\n",
                   what, d.policy, int(job.fault), job.entropy_after, status_name(record->status), status_name(want.status),
-                  int(abort_class), int(running), worlds_.size(), seen.words.size(), (unsigned long)bench.cycle);
+                  int(abort_class), int(running), int(lock), worlds_.size(), seen.words.size(), (unsigned long)bench.cycle);
     }
     std::vector<Slots> next;
     Findings first;
     for (const auto& world : worlds_) {
-      Outcome want = predict(job, world, seen);
-      Findings found = compare(job, want, seen, abort_class);
-      if (found.empty()) {
-        for (const auto& slots : apply(job, want, seen, running, world)) add_unique(next, slots);
-      } else if (&world == &worlds_.front()) {
-        first = found;
+      for (const auto& variant : variants) {
+        Outcome want = predict(variant, world, seen);
+        Findings found = compare(variant, want, seen, abort_class);
+        if (found.empty()) {
+          for (const auto& slots : apply(variant, want, seen, running, world)) add_unique(next, slots);
+        } else if (&world == &worlds_.front() && &variant == &variants.front()) {
+          first = found;
+        }
       }
     }
     if (next.empty()) {
@@ -661,6 +811,9 @@ class RandomRun {
       }
       TB_CHECK(ok, "job %u tag 0x%04x dropped by a soft reset left %zu bytes of K or a wrong K", job.number,
                job.desc.tag, seen.key_written);
+      TB_CHECK(lock_class(job) != LockClass::ON || seen.key_written == 0,
+               "job %u tag 0x%04x under KEYBUS_LOCK dropped by a soft reset left %zu bytes of K in memory", job.number,
+               job.desc.tag, seen.key_written);
       bool clears = job.desc.opcode == DHK_OP_IMPORT || job.desc.opcode == DHK_OP_KEYGEN ||
                     job.desc.opcode == DHK_OP_ZEROIZE;
       if (clears && job.number == running && job.doorbell_cycle <= at) {
@@ -677,18 +830,24 @@ class RandomRun {
     Stop stop{true, at, mask, false};
     zeroize(stop);
 
-    // New ring epoch
+    new_epoch();
+    for (auto& s : stops_) s.zeroized = true;
+  }
+
+  // New ring epoch
+  void new_epoch() {
     sw.forget_counts();
     for (uint32_t i = 0; i < (1u << sw.comp_log2); ++i) sw.poison_record(uint16_t(i));
     fetches_.clear();
     writes_.clear();
+    w_burst_ = 0;
+    w_beat_ = false;
     record_aw_.clear();
     record_b_.clear();
     marks_.clear();
     armed_ = -1;
     bench.entropy->clear_failure();
     entropy_base_ = long(bench.entropy->taken().size());
-    for (auto& s : stops_) s.zeroized = true;
   }
 
   void recover() {
@@ -701,6 +860,7 @@ class RandomRun {
   std::string test_;
   std::string label_;
   std::mt19937_64 rng_;
+  std::mt19937_64 host_rng_;
   std::array<std::vector<ModelKey>, 3> pool_;
   std::vector<int> sizes_;
   std::vector<Slots> worlds_;
@@ -718,6 +878,8 @@ class RandomRun {
   // Monitor, per ring epoch
   std::vector<uint64_t> fetches_;
   std::deque<Write> writes_;
+  size_t w_burst_ = 0;  // bursts of writes_ whose data is all sent
+  bool w_beat_ = false;
   std::vector<uint64_t> record_aw_, record_b_;
   std::vector<long> marks_;
   long armed_ = -1;
@@ -729,6 +891,25 @@ class RandomRun {
   std::array<long, 12> status_counts_{};
   long aborts_ = 0;
   long soft_resets_ = 0;
+
+  // Interrupt and lock, over the whole run
+  static constexpr uint32_t IRQ_BITS = DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK | DHK_IRQ_FATAL_MASK;
+  static constexpr int LOCK_PERCENT = 15;
+  uint32_t irq_status_ = 0;
+  uint32_t irq_enable_ = 0;
+  uint32_t irq_set_due_ = 0;
+  uint32_t irq_read_want_ = 0;
+  uint32_t lite_wdata_ = 0;
+  uint64_t irq_write_cycle_ = NEVER;
+  bool irq_level_before_ = false;
+  long irq_line_errors_ = 0;
+  long irq_reads_ = 0;
+  long irq_clears_ = 0;
+  long irq_enable_writes_ = 0;
+  uint64_t lock_cycle_ = NEVER;
+  long lock_batches_ = 0;
+  long locked_jobs_ = 0;
+  long either_lock_jobs_ = 0;
 };
 
 }  // namespace top

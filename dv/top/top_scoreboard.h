@@ -47,6 +47,7 @@ struct RandomJob {
   uint8_t fault_resp = AXI_SLVERR;
   long entropy_after = 0;  // words taken before i_es_error rises
   uint64_t doorbell_cycle = NEVER;
+  bool keybus_lock = false;  // KEYBUS_LOCK set when its descriptor checks ran
   bool posted = false;
   bool resolved = false;
 };
@@ -125,8 +126,8 @@ inline Outcome predict(const RandomJob& job, const Slots& slots, const Observed&
   if (!bad) {
     bool in_used = d.opcode == DHK_OP_IMPORT || d.opcode == DHK_OP_ENCAPS || d.opcode == DHK_OP_DECAPS;
     bool out_used = d.opcode == DHK_OP_KEYGEN || d.opcode == DHK_OP_ENCAPS;
-    if (d.opcode == DHK_OP_ENCAPS) out.keybus = d.policy == DHK_POLICY_KEYBUS;
-    if (d.opcode == DHK_OP_DECAPS) out.keybus = slot.valid && slot.policy == DHK_POLICY_KEYBUS;
+    if (d.opcode == DHK_OP_ENCAPS) out.keybus = job.keybus_lock || d.policy == DHK_POLICY_KEYBUS;
+    if (d.opcode == DHK_OP_DECAPS) out.keybus = job.keybus_lock || (slot.valid && slot.policy == DHK_POLICY_KEYBUS);
     out.key_used = (d.opcode == DHK_OP_ENCAPS || d.opcode == DHK_OP_DECAPS) && !out.keybus;
     if (in_used) bad = bad || d.in_addr % DHK_BUF_ALIGN != 0 || runs_past_end(d.in_addr, input_bytes(d));
     if (out_used) bad = bad || d.out_addr % DHK_BUF_ALIGN != 0 || runs_past_end(d.out_addr, output_bytes(d));
@@ -149,6 +150,7 @@ inline Outcome predict(const RandomJob& job, const Slots& slots, const Observed&
 
   // Load phase
   int pset = int(d.pset);
+  uint32_t stored_policy = job.keybus_lock ? DHK_POLICY_KEYBUS : d.policy;
   bool reads = d.opcode != DHK_OP_KEYGEN;
   if (reads && job.fault == Fault::READ) {
     out.status = DHK_ST_DMA_READ;
@@ -165,7 +167,7 @@ inline Outcome predict(const RandomJob& job, const Slots& slots, const Observed&
     } else if (!dhk::dk_hash_ok(pset, job.input)) {
       out.status = DHK_ST_HASH_MISMATCH;
     } else {
-      out.new_slot = SlotKey{true, pset, d.policy, job.input};
+      out.new_slot = SlotKey{true, pset, stored_policy, job.input};
     }
     return out;
   }
@@ -179,7 +181,7 @@ inline Outcome predict(const RandomJob& job, const Slots& slots, const Observed&
     std::vector<Bytes> seeds = draw_seeds(seen.words, 0, 2).seeds;
     dhk::KeyPair pair = dhk::mlkem_keygen(pset, seeds[0].data(), seeds[1].data());
     out.ek = pair.ek;
-    out.new_slot = SlotKey{true, pset, d.policy, pair.dk};
+    out.new_slot = SlotKey{true, pset, stored_policy, pair.dk};
     if (job.fault == Fault::WRITE_OUT) out.status = DHK_ST_DMA_WRITE;
     return out;
   }
@@ -295,7 +297,8 @@ inline std::vector<Slots> apply(const RandomJob& job, const Outcome& want, const
   if (status == DHK_ST_OK) {
     if (loads) {
       target = want.new_slot;
-      if (!target.valid) target = SlotKey{true, int(d.pset & 3), d.policy, Bytes{}};
+      uint32_t policy = job.keybus_lock ? DHK_POLICY_KEYBUS : d.policy;
+      if (!target.valid) target = SlotKey{true, int(d.pset & 3), policy, Bytes{}};
       if (d.opcode == DHK_OP_KEYGEN && seen.out_bytes != want.ek) target.dk.clear();
     }
     if (d.opcode == DHK_OP_ZEROIZE) target = SlotKey{};

@@ -1159,6 +1159,199 @@ class SpecBTest {
     wait_idle();
     try_geometry(true, "after the sweep job");
   }
+
+  // CTRL WRITES THAT MEET A STOP
+  void home_and_spare_slots() {
+    restore_slots();
+    if (!(DHK_FIELD(status(), STATUS_SLOT_VALID) & 0x8u)) jobs.import_ok(SET, 3, key_spare.pair.dk, DHK_POLICY_MEMORY);
+    wait_idle();
+    sw.clear_irq();
+  }
+
+  uint64_t write_ctrl(uint32_t value) {
+    bench.write_ok(DHK_REG_CTRL, value);
+    return bench.write_accept_cycle;
+  }
+
+  // Posts a DECAPS of slot 0 and refused descriptors behind it, and returns once the DECAPS has
+  // taken its entropy, so that a stop has to wait for the compute phase.
+  void start_decaps(int behind) {
+    dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_memory);
+    sw.post(decaps_descriptor(0, encapsulated.c, C_A, K_A));
+    for (int i = 0; i < behind; ++i) sw.post(refused_descriptor());
+    bench.mem->clear_written();
+    size_t words = bench.entropy->taken().size();
+    sw.doorbell();
+    bench.wait_for([&] { return bench.entropy->taken().size() >= words + 10; }, JOB_LIMIT, "entropy of the DECAPS");
+    bench.ticks(300);
+  }
+
+  bool comp_ring_written() const {
+    return bench.mem->written_in(sw.comp_base, DHK_COMP_BYTES << sw.comp_log2) != 0;
+  }
+
+  void counts_zero(const char* what) {
+    for (uint32_t reg : {DHK_REG_DESC_TAIL, DHK_REG_DESC_HEAD, DHK_REG_COMP_HEAD, DHK_REG_COMP_COUNT}) {
+      uint32_t value = bench.read(reg);
+      TB_CHECK(value == 0, "%s: count 0x%03x reads 0x%x after the soft reset", what, reg, value);
+    }
+    sw.forget_counts();
+  }
+
+  // A second stop written while a soft reset is carried out. The soft reset drops every
+  // descriptor, so the second one has none left to stop and only zeroizes slot 3.
+  void stop_during_soft_reset(uint32_t second, const char* what) {
+    home_and_spare_slots();
+    start_decaps(1);
+    write_ctrl(DHK_CTRL_SOFT_RESET_MASK);
+    uint32_t tail_between = bench.read(DHK_REG_DESC_TAIL);
+    write_ctrl(second | (0x8u << DHK_CTRL_ZEROIZE_SHIFT));
+    uint32_t tail_after = bench.read(DHK_REG_DESC_TAIL);
+    TB_CHECK(tail_between != 0 && tail_after != 0,
+             "%s: the soft reset had ended before the second write (DESC_TAIL %u then %u)", what, tail_between,
+             tail_after);
+    wait_idle();
+    TB_CHECK(!comp_ring_written(), "%s: a record was written", what);
+    uint32_t irq = bench.read(DHK_REG_IRQ_STATUS);
+    TB_CHECK(irq == 0 && !bench.top->o_irq, "%s: IRQ_STATUS 0x%x", what, irq);
+    TB_CHECK(bench.mem->written_in(K_A, DHK_K_BYTES) == 0, "%s: K of the stopped DECAPS written", what);
+    counts_zero(what);
+    sw.configure();
+
+    // The second stop covers no descriptor taken after its write
+    jobs.decaps_fresh(SET, 0, key_memory, what);
+    uint32_t st = status();
+    TB_CHECK(DHK_FIELD(st, STATUS_SLOT_VALID) == 0x3 && DHK_FIELD(st, STATUS_SLOT_POLICY) == 0x2,
+             "%s: STATUS 0x%08x, expected slot 3 zeroized and the home slots kept", what, st);
+  }
+
+  void abort_during_soft_reset() { stop_during_soft_reset(DHK_CTRL_ABORT_MASK, "abort_during_soft_reset"); }
+
+  void soft_reset_during_soft_reset() {
+    stop_during_soft_reset(DHK_CTRL_SOFT_RESET_MASK, "soft_reset_during_soft_reset");
+  }
+
+  // The abort writes its three ABORTED records first, then the soft reset clears the counts and
+  // zeroizes slot 3.
+  void soft_reset_mask_during_abort() {
+    const char* what = "soft_reset_mask_during_abort";
+    home_and_spare_slots();
+    uint16_t first = sw.tail;
+    uint16_t count_before = sw.comp_count();
+    start_decaps(2);
+    write_ctrl(DHK_CTRL_ABORT_MASK);
+    write_ctrl(DHK_CTRL_SOFT_RESET_MASK | (0x8u << DHK_CTRL_ZEROIZE_SHIFT));
+    uint16_t count_between = sw.comp_count();
+    TB_CHECK(count_between == count_before, "%s: the abort had written records before the soft reset", what);
+    wait_idle();
+    for (uint16_t i = 0; i < 3; ++i) {
+      Record record = sw.record_at(uint16_t(first + i));
+      TB_CHECK(record.status == DHK_ST_ABORTED && record.seq == uint16_t(first + i),
+               "%s: record %u status %s seq %u, expected ABORTED", what, i, status_name(record.status), record.seq);
+    }
+    uint32_t irq = bench.read(DHK_REG_IRQ_STATUS);
+    TB_CHECK(irq == (DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK), "%s: IRQ_STATUS 0x%x after ABORTED records", what, irq);
+    sw.clear_irq();
+    counts_zero(what);
+    sw.configure();
+    jobs.decaps_fresh(SET, 0, key_memory, what);
+    uint32_t st = status();
+    TB_CHECK(DHK_FIELD(st, STATUS_SLOT_VALID) == 0x3 && DHK_FIELD(st, STATUS_SLOT_POLICY) == 0x2,
+             "%s: STATUS 0x%08x, expected slot 3 zeroized and the home slots kept", what, st);
+  }
+
+  // A zeroize mask written alone, while an abort and then a soft reset are carried out, joins
+  // neither of them.
+  void zeroize_mask_alone_during_stops() {
+    const char* what = "zeroize_mask_alone_during_stops";
+    home_and_spare_slots();
+    uint16_t count_before = sw.comp_count();
+    start_decaps(1);
+    write_ctrl(DHK_CTRL_ABORT_MASK);
+    write_ctrl(DHK_CTRL_ZEROIZE_MASK);
+    uint16_t count_between = sw.comp_count();
+    TB_CHECK(count_between == count_before, "%s: the abort had written records before the mask", what);
+    wait_idle();
+    std::vector<Record> records = sw.collect();
+    TB_CHECK(records.size() == 2 && records[0].status == DHK_ST_ABORTED && records[1].status == DHK_ST_ABORTED,
+             "%s: %zu records after the abort, expected two ABORTED", what, records.size());
+    sw.clear_irq();
+    uint32_t st = status();
+    TB_CHECK(DHK_FIELD(st, STATUS_SLOT_VALID) == 0xB, "%s: STATUS 0x%08x after the abort, expected slots 0, 1, 3", what,
+             st);
+
+    start_decaps(1);
+    write_ctrl(DHK_CTRL_SOFT_RESET_MASK);
+    uint32_t tail_between = bench.read(DHK_REG_DESC_TAIL);
+    write_ctrl(DHK_CTRL_ZEROIZE_MASK);
+    uint32_t tail_after = bench.read(DHK_REG_DESC_TAIL);
+    TB_CHECK(tail_between != 0 && tail_after != 0, "%s: the soft reset had ended before the mask", what);
+    wait_idle();
+    counts_zero(what);
+    sw.configure();
+    st = status();
+    TB_CHECK(DHK_FIELD(st, STATUS_SLOT_VALID) == 0xB && DHK_FIELD(st, STATUS_SLOT_POLICY) == 0x2,
+             "%s: STATUS 0x%08x after the soft reset, expected slots 0, 1, 3 with 1 on the key bus", what, st);
+    jobs.decaps_fresh(SET, 3, key_spare, what);
+  }
+
+  // CTRL AT THE END OF THE SWEEP
+  // STATUS.SWEEP reads 0 from cycle 1,927 after i_rst_n. A CTRL write accepted in cycle 1,926
+  // is ignored and one accepted in cycle 1,927 is carried out. A ZEROIZE posted in the sweep
+  // shows which happened. The write is issued its measured latency ahead, and the case fails
+  // if it was not accepted in the cycle meant.
+  void ctrl_at_sweep_end() {
+    const char* what = "ctrl_at_sweep_end";
+    struct Round {
+      uint64_t cycle;
+      uint32_t value;
+      bool ignored;
+    };
+    const Round rounds[] = {
+        {1926, DHK_CTRL_ABORT_MASK | DHK_CTRL_SOFT_RESET_MASK | DHK_CTRL_ZEROIZE_MASK, true},
+        {1926, DHK_CTRL_SOFT_RESET_MASK, true},
+        {1927, DHK_CTRL_SOFT_RESET_MASK, false},
+    };
+    for (const Round& round : rounds) {
+      bench.reset(16);
+      uint64_t zero = bench.cycle;
+      sw.forget_counts();
+      sw.configure();
+      uint64_t latency = sw.write_latency();
+      bench.mem->clear_written();
+      Descriptor zeroize = zeroize_descriptor(2);
+      uint16_t number = sw.post(zeroize);
+      sw.doorbell();
+      uint32_t st = status();
+      uint64_t target = zero + round.cycle;
+      TB_CHECK((st & DHK_STATUS_SWEEP_MASK) && bench.cycle + latency < target,
+               "%s: set-up did not fit in the sweep (STATUS 0x%08x)", what, st);
+      while (bench.cycle + latency < target) bench.tick();
+      uint8_t resp = bench.write(DHK_REG_CTRL, round.value, 0xF, Lite::Order::TOGETHER);
+      TB_CHECK(resp == AXI_OKAY, "%s: CTRL write answered %d", what, resp);
+      long landed = long(bench.write_accept_cycle) - long(zero);
+      TB_CHECK(bench.write_accept_cycle == target, "%s: CTRL write accepted in cycle %ld, meant for %lu", what, landed,
+               (unsigned long)round.cycle);
+      sw.wait_sweep();
+      bench.ticks(3000);
+      wait_idle();
+      uint32_t tail = bench.read(DHK_REG_DESC_TAIL);
+      uint16_t count = sw.comp_count();
+      if (round.ignored) {
+        Record record = sw.record_at(number);
+        TB_CHECK(tail == 1 && count == 1 && record.status == DHK_ST_OK && record.tag == zeroize.tag,
+                 "%s: CTRL 0x%x in cycle %ld: DESC_TAIL %u, COMP_COUNT %u, record status %s, expected the write "
+                 "ignored and the ZEROIZE done",
+                 what, round.value, landed, tail, count, status_name(record.status));
+      } else {
+        uint32_t irq = bench.read(DHK_REG_IRQ_STATUS);
+        TB_CHECK(tail == 0 && count == 0 && !comp_ring_written() && irq == 0,
+                 "%s: CTRL 0x%x in cycle %ld: DESC_TAIL %u, COMP_COUNT %u, IRQ_STATUS 0x%x, expected the soft reset "
+                 "carried out and no record",
+                 what, round.value, landed, tail, count, irq);
+      }
+    }
+  }
 };
 
 }  // namespace
@@ -1189,6 +1382,11 @@ TOP_TEST(top_spec_b) {
       {"keybus_lock_encaps_and_keygen", [&] { test.keybus_lock_encaps_and_keygen(); }},
       {"rst_n_leaves_fatal", [&] { test.rst_n_leaves_fatal(); }},
       {"geometry_ignored_behind_sweep_doorbell", [&] { test.geometry_behind_sweep_doorbell(); }},
+      {"abort_during_soft_reset", [&] { test.abort_during_soft_reset(); }},
+      {"soft_reset_during_soft_reset", [&] { test.soft_reset_during_soft_reset(); }},
+      {"soft_reset_mask_during_abort", [&] { test.soft_reset_mask_during_abort(); }},
+      {"zeroize_mask_alone_during_stops", [&] { test.zeroize_mask_alone_during_stops(); }},
+      {"ctrl_at_sweep_end", [&] { test.ctrl_at_sweep_end(); }},
   };
   std::vector<std::string> names;
   for (const Case& c : cases) names.push_back(c.name);
