@@ -576,8 +576,8 @@ a generator of their own, so the job stream of a seed keeps its draws:
   accepted. ``o_irq`` is checked in every cycle. It must follow a record from
   the cycle in which the record's causes read back, and a register write
   within one cycle of that.
-* About one batch in seven writes KEYBUS_LOCK at a random time after its
-  first doorbell, with 1 or with all ones. The scoreboard judges a job under
+* One batch in five writes KEYBUS_LOCK, with 1 or with all ones, at a random
+  time within 20,000 cycles of its first doorbell. The scoreboard judges a job under
   the lock when the record ahead of it was written after the lock, or its
   doorbell came after it. A job whose record was issued before the lock is
   judged without it, and the one running at the lock either way. Under the
@@ -927,6 +927,13 @@ key-bus policy. Every STATUS read of the test also checks that bits 3 and
        doorbell. The four geometry registers ignore writes while the
        descriptor waits for the sweep to end, the ZEROIZE then ends OK, and
        the registers take writes again.
+   * - ``irq_clear_around_record``
+     - A clear of DONE and ERROR accepted in the cycle of the B handshake of a
+       refused descriptor's record, and one and two cycles after it. The
+       causes are set in the cycle after the handshake and win over a clear
+       in that cycle, so the first two leave both bits set with ``o_irq``
+       high and the third clears them. The cycle is aimed from a first run,
+       and the case fails unless each clear lands where it is meant to.
    * - ``abort_during_soft_reset``, ``soft_reset_during_soft_reset``
      - SOFT_RESET while a DECAPS of slot 0 computes with a refused descriptor
        queued, then ABORT or SOFT_RESET naming slot 3 while DESC_TAIL shows
@@ -1388,7 +1395,7 @@ memory model at 100 cycles of latency:
    * - ``top_entropy_errors``
      - 20 of 20
    * - ``top_spec_b``
-     - 18 of 18
+     - 24 of 24
    * - ``top_stop_edges``
      - 17 of 17
    * - ``top_scrub``

@@ -82,9 +82,10 @@ class RandomRun {
     std::printf("\n%s: %ld aborts, %ld soft resets, %ld key-bus offers, at most %ld jobs fetched and not completed\n",
                 label_.c_str(), aborts_, soft_resets_, long(bench.keybus->offers().size()), max_queued_);
     std::printf("%s: %ld batches with KEYBUS_LOCK, %ld jobs judged under it and %ld either way, %ld interrupt rises, "
-                "%ld IRQ_STATUS reads, %ld clears, %ld IRQ_ENABLE writes\n",
+                "%ld IRQ_STATUS reads, %ld clears, %ld IRQ_ENABLE writes, o_irq moved by a write %ld times at once "
+                "and %ld times a cycle later\n",
                 label_.c_str(), lock_batches_, locked_jobs_, either_lock_jobs_, long(bench.irq_rises.size()),
-                irq_reads_, irq_clears_, irq_enable_writes_);
+                irq_reads_, irq_clears_, irq_enable_writes_, irq_write_prompt_, irq_write_late_);
     return bench.finish();
   }
 
@@ -173,6 +174,7 @@ class RandomRun {
     bool level = (irq_status_ & irq_enable_) != 0;
     bool lag = level != irq_level_before_ && irq_write_cycle_ + 1 == now;
     bool irq = top->o_irq != 0;
+    if (lag) ++(irq == level ? irq_write_prompt_ : irq_write_late_);
     if (irq != level && !(lag && irq == irq_level_before_) && irq_line_errors_++ < 10) {
       TB_CHECK(false, "o_irq %d in cycle %lu, IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x give %d", int(irq),
                (unsigned long)now, irq_status_, irq_enable_, int(level));
@@ -436,7 +438,7 @@ class RandomRun {
 
     // KEYBUS_LOCK under traffic in some batches, drawn apart from the job stream
     bool lock_planned = host_chance(LOCK_PERCENT);
-    uint64_t lock_after = host_pick(40000);
+    uint64_t lock_after = host_pick(20000);
 
     uint64_t deadline = bench.cycle + BATCH_LIMIT;
     size_t posted = 0;
@@ -894,7 +896,7 @@ class RandomRun {
 
   // Interrupt and lock, over the whole run
   static constexpr uint32_t IRQ_BITS = DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK | DHK_IRQ_FATAL_MASK;
-  static constexpr int LOCK_PERCENT = 15;
+  static constexpr int LOCK_PERCENT = 20;
   uint32_t irq_status_ = 0;
   uint32_t irq_enable_ = 0;
   uint32_t irq_set_due_ = 0;
@@ -903,6 +905,8 @@ class RandomRun {
   uint64_t irq_write_cycle_ = NEVER;
   bool irq_level_before_ = false;
   long irq_line_errors_ = 0;
+  long irq_write_prompt_ = 0;  // register writes that moved o_irq in the cycle they read back
+  long irq_write_late_ = 0;    // and one cycle later
   long irq_reads_ = 0;
   long irq_clears_ = 0;
   long irq_enable_writes_ = 0;

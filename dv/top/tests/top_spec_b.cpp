@@ -1160,6 +1160,74 @@ class SpecBTest {
     try_geometry(true, "after the sweep job");
   }
 
+  // IRQ_STATUS CLEAR AROUND A RECORD
+  // A record sets its causes in the cycle after its write response. A clear accepted in the
+  // response cycle or the one after leaves them set, and one accepted a cycle later clears
+  // them. The time from doorbell to record response of a refused descriptor on an idle engine
+  // gives the cycle to aim at, and a miss corrects it for the next attempt.
+  void irq_clear_around_record() {
+    const char* what = "irq_clear_around_record";
+    const uint32_t causes = DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK;
+    wait_idle();
+    tb::AxiMemConfig saved = bench.mem->config();
+    bench.mem->config().latency = 20;
+    bench.mem->config().ready_percent = 100;
+    bench.mem->config().valid_percent = 100;
+    uint64_t latency = sw.write_latency();
+
+    // Runs one refused descriptor, with a clear aimed at a cycle after the doorbell if lead is
+    // not negative, and returns the doorbell and the record response
+    auto run = [&](int64_t lead, uint64_t& response) {
+      sw.clear_irq();
+      uint16_t number = sw.post(refused_descriptor());
+      uint32_t entry = comp_entry(number);
+      size_t from = ports.size();
+      uint64_t doorbell = sw.doorbell();
+      if (lead >= 0) {
+        uint64_t issue = doorbell + uint64_t(lead) - latency;
+        TB_CHECK(bench.cycle <= issue, "%s: the record comes too soon after the doorbell to aim the clear", what);
+        while (bench.cycle < issue) bench.tick();
+        bench.write_ok(DHK_REG_IRQ_STATUS, causes);
+      }
+      bench.wait_for([&] { return ports.first(from, PortEvent::B, entry, entry + DHK_COMP_BYTES) != 0; }, JOB_LIMIT,
+                     "record response");
+      response = ports.first(from, PortEvent::B, entry, entry + DHK_COMP_BYTES);
+      bench.ticks(4);
+      return doorbell;
+    };
+
+    uint64_t response = 0;
+    uint64_t doorbell = run(-1, response);
+    int64_t to_record = int64_t(response) - int64_t(doorbell);
+    sw.collect();
+    for (int offset = 0; offset <= 2; ++offset) {
+      bool met = false;
+      int64_t lead = to_record + offset;
+      for (int attempt = 0; attempt < 6 && !met; ++attempt) {
+        doorbell = run(lead, response);
+        uint64_t accepted = bench.write_accept_cycle;
+        if (accepted == response + uint64_t(offset)) {
+          met = true;
+          uint32_t want = offset < 2 ? causes : 0;
+          uint32_t irq = bench.read(DHK_REG_IRQ_STATUS);
+          std::printf("%s: clear in cycle %+d of the record response on attempt %d, IRQ_STATUS 0x%x\n", what, offset,
+                      attempt, irq);
+          TB_CHECK(irq == want && bool(bench.top->o_irq) == (want != 0),
+                   "%s: clear in cycle %+d of the record response leaves IRQ_STATUS 0x%x and o_irq %d, expected 0x%x",
+                   what, offset, irq, int(bench.top->o_irq), want);
+        } else {
+          lead += int64_t(response) + offset - int64_t(accepted);
+        }
+        std::vector<Record> records = sw.collect();
+        TB_CHECK(records.size() == 1 && records[0].status == DHK_ST_BAD_DESCRIPTOR, "%s: record of the refused job",
+                 what);
+      }
+      TB_CHECK(met, "%s: no clear was accepted in cycle %+d of the record response", what, offset);
+    }
+    sw.clear_irq();
+    bench.mem->config() = saved;
+  }
+
   // CTRL WRITES THAT MEET A STOP
   void home_and_spare_slots() {
     restore_slots();
@@ -1382,6 +1450,7 @@ TOP_TEST(top_spec_b) {
       {"keybus_lock_encaps_and_keygen", [&] { test.keybus_lock_encaps_and_keygen(); }},
       {"rst_n_leaves_fatal", [&] { test.rst_n_leaves_fatal(); }},
       {"geometry_ignored_behind_sweep_doorbell", [&] { test.geometry_behind_sweep_doorbell(); }},
+      {"irq_clear_around_record", [&] { test.irq_clear_around_record(); }},
       {"abort_during_soft_reset", [&] { test.abort_during_soft_reset(); }},
       {"soft_reset_during_soft_reset", [&] { test.soft_reset_during_soft_reset(); }},
       {"soft_reset_mask_during_abort", [&] { test.soft_reset_mask_during_abort(); }},
