@@ -195,8 +195,8 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
    * - ``top_random``, ``top_random_b``
      - At least 300 random jobs on each of two seeds, checked by a
        scoreboard against the model, with backpressure on every port, error
-       responses, entropy failures, aborts and soft resets (see
-       `Random job mix`_).
+       responses, entropy failures, aborts and soft resets, the interrupt
+       and KEYBUS_LOCK (see `Random job mix`_).
    * - ``top_replay``
      - Job sequences of the random mix that broke an RTL rule, on fixed
        timing. ``keygen_512-abort-cbd_sample`` aborts an ML-KEM-512 KEYGEN in
@@ -564,7 +564,7 @@ earlier jobs left:
   buffer of one of its jobs.
 
 The mix also drives the interrupt and the key-bus lock. These draws come from
-a generator of their own, so the job stream of a seed keeps its draws:
+a generator of their own and take none from the job stream:
 
 * Each batch writes IRQ_ENABLE with a random value, and software reads
   IRQ_STATUS whenever ``o_irq`` is high and at random times otherwise, then
@@ -577,9 +577,9 @@ a generator of their own, so the job stream of a seed keeps its draws:
   the cycle in which the record's causes read back, and a register write
   within one cycle of that.
 * One batch in five writes KEYBUS_LOCK, with 1 or with all ones, at a random
-  time within 20,000 cycles of its first doorbell. The scoreboard judges a job under
-  the lock when the record ahead of it was written after the lock, or its
-  doorbell came after it. A job whose record was issued before the lock is
+  time within 20,000 cycles of its first doorbell. The scoreboard judges a
+  job under the lock when the record ahead of it was written after the lock,
+  or its doorbell came after it. A job whose record was issued before the lock is
   judged without it, and the one running at the lock either way. Under the
   lock ENCAPS and DECAPS must offer K and never write it, key_addr goes
   unchecked, and IMPORT and KEYGEN store the key-bus policy, which the
@@ -607,6 +607,9 @@ The mix does not reach the following:
   ``top_meet``, ``top_spec`` and ``top_spec_b`` check instead,
 * an IRQ_STATUS.FATAL cause, since the mix never enters FATAL,
 * overlapping buffers, and an out_addr that runs past 0xFFFFFFFF.
+
+KEYBUS_LOCK, IRQ_STATUS and ``o_irq`` under traffic are reached by both tests,
+as described above.
 
 ``make soak`` runs the two tests on the seeds of
 ``dv/tests/cases/soak_seeds.txt``, three at a time and outside CI.
