@@ -205,8 +205,8 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
    * - ``top_random``, ``top_random_b``
      - At least 300 random jobs on each of two seeds, checked by a
        scoreboard against the model, with backpressure on every port, error
-       responses, entropy failures, aborts and soft resets (see
-       `Random job mix`_).
+       responses, entropy failures, aborts and soft resets, the interrupt
+       and KEYBUS_LOCK (see `Random job mix`_).
    * - ``top_replay``
      - Job sequences of the random mix that broke an RTL rule, on fixed
        timing. ``keygen_512-abort-cbd_sample`` aborts an ML-KEM-512 KEYGEN in
@@ -578,6 +578,31 @@ earlier jobs left:
 * every write burst of a batch inside the completion ring or an output or K
   buffer of one of its jobs.
 
+The mix also drives the interrupt and the key-bus lock. These draws come from
+a generator of their own and take none from the job stream:
+
+* Each batch writes IRQ_ENABLE with a random value, and software reads
+  IRQ_STATUS whenever ``o_irq`` is high and at random times otherwise, then
+  clears all, some or exactly the bits it read, now and then rewriting
+  IRQ_ENABLE.
+* A monitor keeps IRQ_STATUS from the status byte of every record burst and
+  the accepted W1C and IRQ_ENABLE writes, with a cause winning over a clear in
+  the same cycle. Every IRQ_STATUS read must equal it at the cycle the read is
+  accepted. ``o_irq`` is checked in every cycle. It must follow a record from
+  the cycle in which the record's causes read back, and a register write
+  within one cycle of that.
+* One batch in five writes KEYBUS_LOCK, with 1 or with all ones, at a random
+  time within 20,000 cycles of its first doorbell. The scoreboard judges a
+  job under the lock when the record ahead of it was written after the lock,
+  or its doorbell came after it. A job whose record was issued before the lock is
+  judged without it, and the one running at the lock either way. Under the
+  lock ENCAPS and DECAPS must offer K and never write it, key_addr goes
+  unchecked, and IMPORT and KEYGEN store the key-bus policy, which the
+  STATUS check at the end of the batch sees. A write of zero and any soft
+  reset must leave the lock set. The batch then ends with ``i_rst_n`` at idle,
+  after which KEYBUS_LOCK, IRQ_STATUS, IRQ_ENABLE and STATUS read zero, and
+  the next batch starts from empty slots.
+
 Where the specification leaves a choice, the scoreboard keeps every state it
 allows. A job whose record was being written when an abort took effect may
 report either outcome, and a job that was posted but not yet fetched may or may
@@ -588,14 +613,19 @@ is shown by DECAPS with another set, and its key by later decapsulations.
 
 The mix does not reach the following:
 
-* KEYBUS_LOCK, ``i_rst_n`` under traffic, IRQ_STATUS and ``o_irq``,
+* ``i_rst_n`` under traffic,
 * FATAL, because no descriptor fetch or record write gets an error response,
 * RNG_UNDERFLOW and XOF_LIMIT, which random inputs do not give,
 * a second abort or soft reset while one is carried out, a ZEROIZE mask
-  written alone, and CTRL writes during the sweep.
+  written alone, and CTRL writes during the sweep, which directed cases of
+  ``top_meet``, ``top_spec`` and ``top_spec_b`` check instead,
+* an IRQ_STATUS.FATAL cause, since the mix never enters FATAL.
 
 Rings of 32 to 128 entries, overlapping buffers and buffers that run past
 0xFFFFFFFF are left to ``top_placement``.
+
+KEYBUS_LOCK, IRQ_STATUS and ``o_irq`` under traffic are reached by both tests,
+as described above.
 
 ``make soak`` runs the two tests on the seeds of
 ``dv/tests/cases/soak_seeds.txt``, ``SOAK_JOBS`` (default three) at a time and outside CI.
@@ -916,6 +946,36 @@ key-bus policy. Every STATUS read of the test also checks that bits 3 and
        doorbell. The four geometry registers ignore writes while the
        descriptor waits for the sweep to end, the ZEROIZE then ends OK, and
        the registers take writes again.
+   * - ``irq_clear_around_record``
+     - A clear of DONE and ERROR accepted in the cycle of the B handshake of a
+       refused descriptor's record, and one and two cycles after it. The
+       causes are set in the cycle after the handshake and win over a clear
+       in that cycle, so the first two leave both bits set with ``o_irq``
+       high and the third clears them. The cycle is aimed from a first run,
+       and the case fails unless each clear lands where it is meant to.
+   * - ``abort_during_soft_reset``, ``soft_reset_during_soft_reset``
+     - SOFT_RESET while a DECAPS of slot 0 computes with a refused descriptor
+       queued, then ABORT or SOFT_RESET naming slot 3 while DESC_TAIL shows
+       the first one still carried out. No record is written, IRQ_STATUS
+       stays clear, the counts read zero, a DECAPS posted afterwards ends OK
+       with the model's K, and only slot 3 is left empty.
+   * - ``soft_reset_mask_during_abort``
+     - ABORT while a DECAPS computes with two descriptors queued, then
+       SOFT_RESET naming slot 3 before the abort has written a record. The
+       three ABORTED records are written, DONE and ERROR are set, the counts
+       then read zero and only slot 3 is left empty.
+   * - ``zeroize_mask_alone_during_stops``
+     - A zeroize mask of all four slots written alone during an abort and
+       during a soft reset. Both stops end as they would without it, slots 0,
+       1 and 3 keep their keys and policies, and slot 3 then decapsulates to
+       the model's K.
+   * - ``ctrl_at_sweep_end``
+     - A ZEROIZE posted in the sweep, then a CTRL write accepted in cycle
+       1,926 or 1,927 after ``i_rst_n``. ABORT and SOFT_RESET with a full
+       mask, or SOFT_RESET alone, in cycle 1,926 are ignored and the ZEROIZE
+       ends OK. SOFT_RESET in cycle 1,927 is carried out, so DESC_TAIL reads
+       zero and no record is written. The write is issued its measured
+       latency ahead, and the case fails if it lands in another cycle.
 
 The sweep length is read by polling STATUS, so two sweeps are compared only
 after the same reset and the same polling.
@@ -1452,7 +1512,7 @@ pass under ``make test``:
    * - ``top_entropy_errors``
      - 20 of 20
    * - ``top_spec_b``
-     - 18 of 18
+     - 24 of 24
    * - ``top_stop_edges``
      - 17 of 17
    * - ``top_scrub``
