@@ -449,7 +449,8 @@ marked "fails without the fix" fails when the fix is taken out of the RTL.
      - low
      - The interface specification defines T as the cycle that
        ``dhk_host`` takes the fault, two cycles after the dropped command.
-     - none, a statement of the specification
+     - ``top_kfault`` (a fault in every cycle from A - 12 to R, K and the
+       record decided by T)
    * - I5
      - Abort accepted in the cycle that ``dhk_dma`` takes a record. The
        record kept OK although its AWVALID came one cycle after the abort,
