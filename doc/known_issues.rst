@@ -146,6 +146,25 @@ Design weaknesses
   word of s-hat and of H(ek) and z loaded from memory, but without STREAM and
   PACK, so the scrub of a secret stream is checked in simulation and by the
   miter only. The ``bmc`` and ``cover`` tasks still cut the wipe state free.
+* ``top_kfault`` raises the internal fault by forcing the OR of the unit
+  faults at the input of ``dhk_seq`` for one cycle, because no unit can be
+  made to drop a command during the K burst. The path from a unit's own
+  ``o_fault`` through that OR is exercised by ``top_unit_faults`` in the
+  compute phase only. Its sweeps run under the memory policy, with every
+  ready of the memory model held high, and the DECAPS after the soft reset
+  runs at 36 of the 714 fault points.
+* ``top_kbstop`` runs the DECAPS after the stop only at the points O - 1 and
+  O of each sweep.
+* The interface specification leaves these points open, and the tests take
+  the reading given here. ``o_irq`` may follow a register write one or two
+  cycles after its acceptance, and the engine takes one. Whether
+  STATUS.BUSY stays set between two stops carried out one after the other,
+  and whether the 2,048-cycle bound of a zeroize mask holds for an abort
+  that waits behind a soft reset, are not stated. A CTRL write accepted in
+  the last cycle in which STATUS.SWEEP reads 1 (cycle 1,926 after
+  ``i_rst_n``) is ignored. The ring contents are undefined when a job buffer
+  overlaps a ring, and nothing is stated about the other results of such a
+  job.
 * Two equivalent mutants (M17, M18) are waived with a written reason, because
   their equivalence proofs did not finish in time. M24 is proved equivalent
   with eqy.
