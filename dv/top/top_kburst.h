@@ -7,6 +7,10 @@
 #include <array>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <initializer_list>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -18,6 +22,7 @@
 #include "top_ops.h"
 #include "top_probe.h"
 #include "top_software.h"
+#include "verilated_cov.h"
 
 namespace top::kburst {
 
@@ -28,7 +33,7 @@ constexpr int BEFORE_K = 12;            // first stop, cycles ahead of the first
 constexpr uint8_t OUT_FILL = 0xA5;
 
 enum class Op { ENCAPS, DECAPS };
-enum class Stop { ABORT, SOFT_RESET, FAULT };
+enum class Stop { ABORT, SOFT_RESET, FAULT, EACH_CTRL };  // EACH_CTRL: abort and soft reset at every point
 
 struct Sweep {
   Op op;
@@ -36,7 +41,8 @@ struct Sweep {
   Stop stop;
 
   std::string name() const {
-    return std::string(op == Op::ENCAPS ? "encaps" : "decaps") + size_name(pset) + "_" + stop_name();
+    std::string program = std::string(op == Op::ENCAPS ? "encaps" : "decaps") + size_name(pset);
+    return stop == Stop::EACH_CTRL ? program : program + "_" + stop_name();
   }
 
   const char* stop_name() const {
@@ -44,12 +50,31 @@ struct Sweep {
   }
 };
 
-// A stop cycle relative to A, the first AWVALID of the K burst in the unstopped run
-inline std::string point_name(const Sweep& sweep, long offset) {
+// The six programs of every stop, by stop, then operation, then set
+inline std::vector<Sweep> sweeps_of(std::initializer_list<Stop> stops) {
+  std::vector<Sweep> out;
+  for (Stop stop : stops) {
+    for (Op op : {Op::DECAPS, Op::ENCAPS}) {
+      for (int pset = 0; pset < 3; ++pset) out.push_back({op, pset, stop});
+    }
+  }
+  return out;
+}
+
+// A stop cycle relative to the origin of the sweep in the unstopped run, A for the first
+// AWVALID of the K burst or O for the first cycle of the key-bus offer
+inline std::string point_name(const Sweep& sweep, char origin, long offset) {
   char text[16];
-  std::snprintf(text, sizeof text, "_A%+ld", offset);
+  std::snprintf(text, sizeof text, "_%c%+ld", origin, offset);
   return sweep.name() + text;
 }
+
+// One stopped run of a sweep
+struct Point {
+  Stop stop;
+  long offset;  // from the origin
+  std::string name;
+};
 
 inline Bytes k_pattern(int job) {
   Bytes out(32);
@@ -75,6 +100,7 @@ struct Start {
   long stray_beats = 0;
   size_t offers = 0;
   uint16_t comp_head = 0;
+  uint32_t slot_policy = 0;  // STATUS.SLOT_POLICY, key-bus sweep
   long memory_errors = 0, lite_errors = 0, keybus_errors = 0, port_errors = 0;
 };
 
@@ -82,6 +108,7 @@ struct Start {
 struct Profile {
   uint64_t doorbell = 0;  // absolute, to check that the runs line up
   uint64_t k_burst = 0;   // A
+  uint64_t offer = 0;     // O, key-bus sweep
   uint64_t record = 0;    // R
   int passed = 0;
 };
@@ -154,32 +181,94 @@ class WriteWatch {
   size_t w_next_ = 0;
 };
 
+// COVERAGE OF THE CHILDREN
+// A forked child would take its counts with it. Each child starts from zero and writes its
+// own counts, which the parent reads back and adds to the test's file after its own write.
+// The coverage report sums the lines of one point wherever they stand. A child keeps only the
+// cover properties, because writing every line point from each child would add about half
+// again to the CPU time of the test.
+class ChildCoverage {
+ public:
+  explicit ChildCoverage(VerilatedContext* context) : context_(context) {
+    if (const char* path = std::getenv("DHK_COVERAGE_FILE")) path_ = path;
+  }
+
+  void child_start() {
+    if (path_.empty()) return;
+    context_->coveragep()->clearNonMatch("dv/coverage/");
+    context_->coveragep()->zero();
+  }
+
+  void child_end() {
+    if (!path_.empty()) context_->coveragep()->write(child_path());
+  }
+
+  // In the parent once the child has ended
+  bool collect() {
+    if (path_.empty()) return true;
+    std::ifstream in(child_path());
+    if (!in) return false;
+    std::string line;
+    while (std::getline(in, line)) {
+      if (line.compare(0, 3, "C '") != 0) continue;
+      size_t quote = line.rfind('\'');
+      if (quote == std::string::npos || quote < 3) return false;
+      unsigned long long count = std::strtoull(line.c_str() + quote + 1, nullptr, 10);
+      if (count) totals_[line.substr(0, quote + 1)] += count;
+    }
+    in.close();
+    std::remove(child_path().c_str());
+    return true;
+  }
+
+  // After the test has written its own counts
+  void append() const {
+    if (path_.empty()) return;
+    std::ofstream out(path_, std::ios::app);
+    for (const auto& point : totals_) out << point.first << ' ' << point.second << '\n';
+  }
+
+ private:
+  std::string child_path() const { return path_ + ".child"; }
+
+  VerilatedContext* context_;
+  std::string path_;
+  std::map<std::string, unsigned long long> totals_;
+};
+
 // SWEEP BENCH
 // The runs of a sweep share the jobs, the unstopped run and the checks. A test gives the stop.
 class KSweep {
  public:
-  KSweep(const char* test, int argc, char** argv)
+  // The model keys are seeded and the job tags counted from `series`
+  KSweep(const char* test, int argc, char** argv, uint16_t series)
       : test_name(test),
+        tag_base(series),
         bench(test, argc, argv, WATCHDOG),
         tb_checks(bench.tb_checks),
         sw(bench),
         jobs(bench, sw),
         watch(bench),
         signals(bench.context()),
-        stores(signals) {
+        stores(signals),
+        coverage(bench.context()) {
     for (int pset = 0; pset < 3; ++pset) {
-      home[size_t(pset)] = model_key(pset, 0x6B00 + uint64_t(pset));
-      peer[size_t(pset)] = model_key(pset, 0x6B10 + uint64_t(pset));
+      home[size_t(pset)] = model_key(pset, uint64_t(series) + uint64_t(pset));
+      peer[size_t(pset)] = model_key(pset, uint64_t(series) + 0x10 + uint64_t(pset));
     }
   }
 
   virtual ~KSweep() = default;
 
-  // One run stopped at `offset` cycles from A, in a child forked at the doorbell state
-  virtual void stop_at(const Sweep& sweep, std::array<Job, 2>& pair, const Start& at, uint64_t doorbell,
-                       const Profile& prof, long offset) = 0;
+  // One stopped run, in a child forked at the doorbell state
+  virtual void stop_at(const Sweep& sweep, const Point& point, std::array<Job, 2>& pair, const Start& at,
+                       uint64_t doorbell, const Profile& prof) = 0;
+
+  // False if the test cannot reach its stop, after the imports
+  virtual bool ready() { return true; }
 
   std::string test_name;
+  uint16_t tag_base;
   Bench bench;
   long& tb_checks;
   Software sw;
@@ -187,6 +276,7 @@ class KSweep {
   WriteWatch watch;
   Signals signals;
   KeyslotImage stores;
+  ChildCoverage coverage;
   std::array<ModelKey, 3> home;  // slot i holds the key of set i
   std::array<ModelKey, 3> peer;  // ek of the ENCAPS jobs
   uint64_t lite_latency = 0;
@@ -195,7 +285,9 @@ class KSweep {
   // The stop cycles are counted from the doorbell, so the timing must not vary between runs.
   // The memory model holds AWREADY, WREADY and ARREADY high and raises every B and R response
   // 100 cycles after its burst, and the register port never holds a response back.
-  void start() {
+  virtual void start() { power_up_and_import(DHK_POLICY_MEMORY); }
+
+  void power_up_and_import(uint32_t policy) {
     bench.begin_case("import");
     bench.mem->config().latency = 100;
     bench.mem->config().ready_percent = 100;
@@ -208,7 +300,7 @@ class KSweep {
     lite_latency = sw.write_latency();
     std::printf("register write accepted %lu cycles after it is shown\n", (unsigned long)lite_latency);
     TB_CHECK(stores.found(), "keyslot stores not found among the public signals");
-    for (int pset = 0; pset < 3; ++pset) jobs.import_ok(pset, pset, home[size_t(pset)].pair.dk);
+    for (int pset = 0; pset < 3; ++pset) jobs.import_ok(pset, pset, home[size_t(pset)].pair.dk, policy);
     wait_settled();
     for (int pset = 0; pset < 3; ++pset) {
       std::string why = slot_matches_key(stores.slot(pset), home[size_t(pset)]);
@@ -225,15 +317,30 @@ class KSweep {
   // JOBS
   // Two jobs of the sweep's program are posted with one doorbell. The first is the one the
   // stop meets, the second is still queued then.
-  Job make_job(const Sweep& sweep, int which) {
+  virtual Job make_job(const Sweep& sweep, int which) {
+    return program_job(sweep, which, 0x40000u, DHK_POLICY_MEMORY, k_pattern(which));
+  }
+
+  // Offset of the buffers of job `which` in each area, and its K buffer
+  uint32_t job_area(uint32_t region, int which) const {
+    return region + 0x10000u * uint32_t(sweep_index % 16) + 0x4000u * uint32_t(which);
+  }
+
+  uint32_t k_buffer(uint32_t region, int which) const {
+    return K_AREA + region + 0x100u * uint32_t(2 * (sweep_index % 16) + which);
+  }
+
+  // A job of the sweep's program. A DECAPS runs under the memory policy unless its slot holds
+  // a key-bus key, an ENCAPS under `encaps_policy`.
+  Job program_job(const Sweep& sweep, int which, uint32_t region, uint32_t encaps_policy, const Bytes& k_fill) {
     Job job;
     Descriptor& d = job.desc;
     const dhk::Params p = dhk::params(sweep.pset);
-    uint32_t area = 0x10000u * uint32_t(sweep_index % 16) + 0x4000u * uint32_t(which);
+    uint32_t area = job_area(region, which);
     d.pset = uint32_t(sweep.pset);
     d.policy = DHK_POLICY_MEMORY;
-    d.tag = uint16_t(0x6B00 + jobs.next_tag());
-    d.key_addr = K_AREA + 0x40000u + 0x100u * uint32_t(2 * (sweep_index % 16) + which);
+    d.tag = uint16_t(tag_base + jobs.next_tag());
+    d.key_addr = k_buffer(region, which);
     job.c_bytes = uint32_t(p.ct_bytes);
     if (sweep.op == Op::DECAPS) {
       d.opcode = DHK_OP_DECAPS;
@@ -241,20 +348,21 @@ class KSweep {
       dhk::EncapsResult encapsulated = jobs.encaps_fresh(sweep.pset, home[size_t(sweep.pset)]);
       job.c = encapsulated.c;
       job.k = encapsulated.K;
-      d.in_addr = CT_AREA + 0x40000u + area;
+      d.in_addr = CT_AREA + area;
       bench.mem->write_bytes(d.in_addr, job.c);
       job.words = long(RESEED_WORDS);
     } else {
       d.opcode = DHK_OP_ENCAPS;
+      d.policy = encaps_policy;
       d.slot = 0;
       job.peer_ek = peer[size_t(sweep.pset)].pair.ek;
-      d.in_addr = DK_AREA + 0x40000u + area;
-      d.out_addr = OUT_AREA + 0x40000u + area;
+      d.in_addr = DK_AREA + area;
+      d.out_addr = OUT_AREA + area;
       bench.mem->write_bytes(d.in_addr, job.peer_ek);
       bench.mem->write_bytes(d.out_addr, Bytes(job.c_bytes, OUT_FILL));
       job.words = long(seed_job_words(1));
     }
-    bench.mem->write_bytes(d.key_addr, k_pattern(which));
+    bench.mem->write_bytes(d.key_addr, k_fill);
     return job;
   }
 
@@ -272,7 +380,7 @@ class KSweep {
     }
   }
 
-  Start snapshot() {
+  virtual Start snapshot() {
     Start at;
     at.slots = stores.all();
     at.words = bench.entropy->taken().size();
@@ -292,17 +400,38 @@ class KSweep {
   }
 
   // CHECKS SHARED BY EVERY RUN
+  void check_ports(const char* what, const Start& at) {
+    TB_CHECK(bench.mem->protocol_errors() == at.memory_errors, "%s: AXI4 memory model saw %ld protocol errors", what,
+             bench.mem->protocol_errors() - at.memory_errors);
+    TB_CHECK(bench.lite->protocol_errors() == at.lite_errors, "%s: AXI4-Lite driver saw protocol errors", what);
+    TB_CHECK(bench.keybus->protocol_errors() == at.keybus_errors, "%s: key-bus sink saw %ld protocol errors", what,
+             bench.keybus->protocol_errors() - at.keybus_errors);
+    TB_CHECK(bench.port_errors == at.port_errors, "%s: port monitor saw %ld errors", what,
+             bench.port_errors - at.port_errors);
+  }
+
+  // A DECAPS refreshes its slot and keeps it, the other slots keep every word
+  void check_slots(const char* what, const Sweep& sweep, const Start& at, const std::array<SlotImage, KEYSLOTS>& after,
+                   uint32_t valid_bits) {
+    for (int s = 0; s < KEYSLOTS; ++s) {
+      bool refreshed = sweep.op == Op::DECAPS && s == sweep.pset;
+      std::string why = slot_same(at.slots[size_t(s)], after[size_t(s)], refreshed);
+      TB_CHECK(why.empty(), "%s: slot %d: %s", what, s, why.c_str());
+      TB_CHECK(((valid_bits >> s) & 1u) == uint32_t(after[size_t(s)].valid),
+               "%s: STATUS.SLOT_VALID bit %d differs from the slot", what, s);
+    }
+    if (sweep.op == Op::DECAPS) {
+      std::string why = slot_matches_key(after[size_t(sweep.pset)], home[size_t(sweep.pset)]);
+      TB_CHECK(why.empty(), "%s: slot %d against its key: %s", what, sweep.pset, why.c_str());
+    }
+  }
+
   // Port rules, the write bursts of the run, both K buffers, c, the entropy count and the
   // slots. `stop` is the cycle T the stop took effect, or 0 for the unstopped run. After a soft
   // reset or FATAL a record burst is issued only for a record taken by T.
   void check_run(const char* what, const Sweep& sweep, const std::array<Job, 2>& pair, const Start& at,
                  uint64_t doorbell, const Profile& prof, uint64_t stop) {
-    TB_CHECK(bench.mem->protocol_errors() == at.memory_errors, "%s: AXI4 memory model saw %ld protocol errors", what,
-             bench.mem->protocol_errors() - at.memory_errors);
-    TB_CHECK(bench.lite->protocol_errors() == at.lite_errors, "%s: AXI4-Lite driver saw protocol errors", what);
-    TB_CHECK(bench.keybus->protocol_errors() == at.keybus_errors, "%s: key-bus sink saw protocol errors", what);
-    TB_CHECK(bench.port_errors == at.port_errors, "%s: port monitor saw %ld errors", what,
-             bench.port_errors - at.port_errors);
+    check_ports(what, at);
     TB_CHECK(bench.max_writes_outstanding <= 8 && bench.mem->max_reads_in_flight() <= 8,
              "%s: %d writes awaiting response, %d reads in flight", what, bench.max_writes_outstanding,
              bench.mem->max_reads_in_flight());
@@ -381,20 +510,11 @@ class KSweep {
     long expected_words = first.words + (stop ? 0 : second.words);
     TB_CHECK(taken == expected_words, "%s: %ld entropy words taken, expected %ld", what, taken, expected_words);
 
-    // A DECAPS refreshes its slot and keeps it, the other slots keep every word
     std::array<SlotImage, KEYSLOTS> after = stores.all();
     uint32_t valid_bits = sw.slot_valid();
-    for (int s = 0; s < KEYSLOTS; ++s) {
-      bool refreshed = sweep.op == Op::DECAPS && s == sweep.pset;
-      std::string why = slot_same(at.slots[size_t(s)], after[size_t(s)], refreshed);
-      TB_CHECK(why.empty(), "%s: slot %d: %s", what, s, why.c_str());
-      TB_CHECK(((valid_bits >> s) & 1u) == uint32_t(after[size_t(s)].valid),
-               "%s: STATUS.SLOT_VALID bit %d differs from the slot", what, s);
-    }
+    check_slots(what, sweep, at, after, valid_bits);
     if (sweep.op == Op::DECAPS) {
       TB_CHECK((valid_bits >> sweep.pset) & 1u, "%s: the DECAPS slot %d is not valid", what, sweep.pset);
-      std::string why = slot_matches_key(after[size_t(sweep.pset)], home[size_t(sweep.pset)]);
-      TB_CHECK(why.empty(), "%s: slot %d against its key: %s", what, sweep.pset, why.c_str());
     }
   }
 
@@ -406,22 +526,78 @@ class KSweep {
              "%s: record fields seq %u tag 0x%x opcode %u slot %u", what, r.seq, r.tag, r.opcode, r.slot);
   }
 
-  // UNSTOPPED RUN
-  // Both jobs to their records. Gives A and R, the first AWVALID of the K burst and of the
-  // record burst of the first job, in cycles from the doorbell.
-  Profile finish_unstopped(const char* what, const Sweep& sweep, std::array<Job, 2>& pair, const Start& at,
-                           uint64_t doorbell, const Profile* expected) {
-    Profile prof;
-    prof.doorbell = doorbell;
+  // ENDS OF A RUN
+  // Both records of a job pair, with IRQ_STATUS once they are in
+  struct Records {
+    std::vector<Record> list;
+    uint32_t irq = 0;
+  };
+
+  Records wait_records(const char* what, const Start& at) {
+    Records out;
     bool ended = sw.wait_irq(JOB_LIMIT, "interrupt after the first job");
     bench.wait_for([&] { return sw.comp_count() == uint16_t(at.comp_head + 2); }, JOB_LIMIT,
                    "record of the second job");
     bench.ticks(2);
-    uint32_t irq = bench.read(DHK_REG_IRQ_STATUS);
-    std::vector<Record> records = sw.collect();
+    out.irq = bench.read(DHK_REG_IRQ_STATUS);
+    out.list = sw.collect();
     sw.clear_irq();
     wait_settled();
-    TB_CHECK(ended && records.size() == 2, "%s: %zu records, expected two", what, records.size());
+    TB_CHECK(ended && out.list.size() == 2, "%s: %zu records, expected two", what, out.list.size());
+    return out;
+  }
+
+  // Both records after an abort, with IRQ_STATUS after the first and after both
+  struct Aborted {
+    std::vector<Record> records;
+    uint32_t irq_first = 0, irq_all = 0;
+  };
+
+  Aborted wait_abort(const char* what, const Start& at) {
+    Aborted out;
+    bool ended = sw.wait_irq(STOP_LIMIT, "interrupt after the abort");
+    out.irq_first = bench.read(DHK_REG_IRQ_STATUS);
+    bench.wait_for([&] { return sw.comp_count() == uint16_t(at.comp_head + 2); }, STOP_LIMIT,
+                   "record of the queued job");
+    bench.ticks(2);
+    out.irq_all = bench.read(DHK_REG_IRQ_STATUS);
+    out.records = sw.collect();
+    uint32_t status = sw.status();
+    TB_CHECK(ended && out.records.size() == 2, "%s: %zu records, expected two", what, out.records.size());
+    TB_CHECK((status & (DHK_STATUS_BUSY_MASK | DHK_STATUS_FATAL_MASK | DHK_STATUS_QUEUED_MASK)) == 0,
+             "%s: STATUS 0x%08x after the records", what, status);
+    TB_CHECK(uint16_t(bench.read(DHK_REG_DESC_HEAD)) == sw.tail, "%s: DESC_HEAD not at DESC_TAIL", what);
+    return out;
+  }
+
+  // STATUS.BUSY low after a soft reset, with the counts cleared. Gives IRQ_STATUS.
+  uint32_t wait_soft_reset(const char* what, uint64_t* busy_cycles = nullptr) {
+    uint64_t from = bench.cycle;
+    bool ended = bench.wait_for([&] { return (sw.status() & DHK_STATUS_BUSY_MASK) == 0; }, STOP_LIMIT,
+                                "STATUS.BUSY low after the soft reset");
+    if (busy_cycles) *busy_cycles = bench.cycle - from;
+    uint32_t status = sw.status();
+    uint32_t counts[4] = {bench.read(DHK_REG_DESC_TAIL), bench.read(DHK_REG_DESC_HEAD), bench.read(DHK_REG_COMP_HEAD),
+                          bench.read(DHK_REG_COMP_COUNT)};
+    uint32_t irq = bench.read(DHK_REG_IRQ_STATUS);
+    TB_CHECK(ended && (status & (DHK_STATUS_FATAL_MASK | DHK_STATUS_QUEUED_MASK | DHK_STATUS_SWEEP_MASK)) == 0,
+             "%s: STATUS 0x%08x after the soft reset", what, status);
+    TB_CHECK(counts[0] == 0 && counts[1] == 0 && counts[2] == 0 && counts[3] == 0,
+             "%s: DESC_TAIL %u DESC_HEAD %u COMP_HEAD %u COMP_COUNT %u after the soft reset", what, counts[0],
+             counts[1], counts[2], counts[3]);
+    return irq;
+  }
+
+  // UNSTOPPED RUN
+  // Both jobs to their records. Gives A and R, the first AWVALID of the K burst and of the
+  // record burst of the first job, in cycles from the doorbell.
+  virtual Profile finish_unstopped(const char* what, const Sweep& sweep, std::array<Job, 2>& pair, const Start& at,
+                                   uint64_t doorbell, const Profile* expected) {
+    Profile prof;
+    prof.doorbell = doorbell;
+    Records ended = wait_records(what, at);
+    const std::vector<Record>& records = ended.list;
+    uint32_t irq = ended.irq;
     for (size_t i = 0; i < records.size() && i < 2; ++i) check_record(what, records[i], pair[i], DHK_ST_OK);
     TB_CHECK(irq == DHK_IRQ_DONE_MASK, "%s: IRQ_STATUS 0x%x, expected 0x%x", what, irq, DHK_IRQ_DONE_MASK);
 
@@ -459,6 +635,7 @@ class KSweep {
       return false;
     }
     if (pid == 0) {
+      coverage.child_start();
       tb::cases().open = false;
       int failures = tb::failures();
       long errors = tb::assertion_errors();
@@ -467,13 +644,37 @@ class KSweep {
       if (tb::assertion_errors() != errors) {
         std::printf("%ld RTL assertion failures\n", tb::assertion_errors() - errors);
       }
+      coverage.child_end();
       std::fflush(stdout);
       std::fflush(stderr);
       _exit(passed ? 0 : 1);
     }
     int status = 0;
     waitpid(pid, &status, 0);
+    TB_CHECK(coverage.collect(), "coverage counts of the child not found");
     return WIFEXITED(status) && WEXITSTATUS(status) == 0;
+  }
+
+  // POINTS OF THE SWEEP
+  // The offsets of the points count from A
+  virtual uint64_t origin(const Profile& prof) const { return prof.k_burst; }
+
+  virtual bool profile_ok(const std::string& base, bool received, const Profile& prof, uint64_t doorbell) {
+    bool profiled = received && prof.k_burst > uint64_t(BEFORE_K) + lite_latency + 1 && prof.record > prof.k_burst &&
+                    prof.doorbell == doorbell;
+    TB_CHECK(profiled, "%s: no A and R from the unstopped run, or its doorbell at cycle %lu and not %lu",
+             base.c_str(), (unsigned long)prof.doorbell, (unsigned long)doorbell);
+    return profiled;
+  }
+
+  // From BEFORE_K cycles ahead of A to R, by the stop of the sweep
+  virtual std::vector<Point> points(const Sweep& sweep, const Profile& prof) const {
+    std::vector<Point> out;
+    long last = long(prof.record - prof.k_burst);
+    for (long offset = -BEFORE_K; offset <= last; ++offset) {
+      out.push_back({sweep.stop, offset, point_name(sweep, 'A', offset)});
+    }
+    return out;
   }
 
   // THE SWEEP
@@ -504,27 +705,42 @@ class KSweep {
     TB_CHECK(clean && got == ssize_t(sizeof prof) && prof.passed, "%s: the unstopped run failed", base.c_str());
 
     uint64_t doorbell = sw.doorbell();
-    bool profiled = got == ssize_t(sizeof prof) && prof.k_burst > uint64_t(BEFORE_K) + lite_latency + 1 &&
-                    prof.record > prof.k_burst && prof.doorbell == doorbell;
-    TB_CHECK(profiled, "%s: no A and R from the unstopped run, or its doorbell at cycle %lu and not %lu",
-             base.c_str(), (unsigned long)prof.doorbell, (unsigned long)doorbell);
+    bool profiled = profile_ok(base, got == ssize_t(sizeof prof), prof, doorbell);
     if (profiled) {
-      long last = long(prof.record - prof.k_burst);
+      std::vector<Point> stops = points(sweep, prof);
       std::vector<std::string> names;
-      for (long offset = -BEFORE_K; offset <= last; ++offset) names.push_back(point_name(sweep, offset));
+      for (const Point& point : stops) names.push_back(point.name);
       tb::plan_cases(test_name, names);
-      bench.ticks(doorbell + prof.k_burst - uint64_t(BEFORE_K) - lite_latency - 1 - bench.cycle);
-      for (long offset = -BEFORE_K; offset <= last; ++offset) {
-        std::string name = point_name(sweep, offset);
-        bench.begin_case(name);
-        bool passed = forked([&] { stop_at(sweep, pair, at, doorbell, prof, offset); });
-        TB_CHECK(passed, "%s: the stopped run failed, see the messages above", name.c_str());
+      uint64_t first = uint64_t(long(doorbell + origin(prof)) + stops.front().offset);
+      bench.ticks(first - lite_latency - 1 - bench.cycle);
+      for (const Point& point : stops) {
+        bench.begin_case(point.name);
+        bool passed = forked([&] { stop_at(sweep, point, pair, at, doorbell, prof); });
+        TB_CHECK(passed, "%s: the stopped run failed, see the messages above", point.name.c_str());
       }
     }
 
     // The bench itself runs on unstopped and must repeat the first run
     bench.begin_case(base + "_repeat");
     finish_unstopped((base + "_repeat").c_str(), sweep, pair, at, doorbell, profiled ? &prof : nullptr);
+  }
+
+  // Every chosen sweep after the imports, then the counts of the children behind the test's own
+  int run_all(const std::vector<Sweep>& sweeps, int argc, char** argv) {
+    std::vector<Sweep> chosen = select_cases(sweeps, argc, argv);
+    std::vector<std::string> names = {"import"};
+    for (const Sweep& sweep : chosen) {
+      names.push_back(sweep.name() + "_unstopped");
+      names.push_back(sweep.name() + "_repeat");
+    }
+    bench.plan(names);
+    start();
+    if (ready()) {
+      for (const Sweep& sweep : chosen) run(sweep);
+    }
+    int result = bench.finish();
+    coverage.append();
+    return result;
   }
 };
 

@@ -25,7 +25,7 @@ constexpr int RECOVERY_PSET = DHK_PSET_512;
 // fault as its FATAL event in cycle T = F + 1, as it would for a command dropped in cycle F - 1.
 class KfaultTest : public KSweep {
  public:
-  KfaultTest(int argc, char** argv) : KSweep("top_kfault", argc, argv), forcing(signals) {
+  KfaultTest(int argc, char** argv) : KSweep("top_kfault", argc, argv, 0x6B00), forcing(signals) {
     seq_fault = signals.find(signals.outermost_scope({"i_seq_fault", "o_dma_stop", "i_job_done"}), "i_seq_fault");
     bench.monitors.push_back([this] { pulse(); });
   }
@@ -39,6 +39,8 @@ class KfaultTest : public KSweep {
              forcing.seq_scope.c_str());
     return found;
   }
+
+  bool ready() override { return probes_found(); }
 
   // FAULT PULSE
   // Forced in the monitor of cycle F and evaluated at once, so the edge that ends F samples it.
@@ -60,10 +62,11 @@ class KfaultTest : public KSweep {
   }
 
   // FAULTED RUN
-  void stop_at(const Sweep& sweep, std::array<Job, 2>& pair, const Start& at, uint64_t doorbell, const Profile& prof,
-               long offset) override {
-    std::string name = point_name(sweep, offset);
+  void stop_at(const Sweep& sweep, const Point& point, std::array<Job, 2>& pair, const Start& at, uint64_t doorbell,
+               const Profile& prof) override {
+    const std::string& name = point.name;
     const char* what = name.c_str();
+    long offset = point.offset;
     if (!probes_found()) return;
     uint64_t raise = doorbell + uint64_t(long(prof.k_burst) + offset);
     bench.ticks(raise - bench.cycle);
@@ -163,28 +166,9 @@ class KfaultTest : public KSweep {
   }
 };
 
-std::vector<Sweep> sweeps() {
-  std::vector<Sweep> out;
-  for (Op op : {Op::DECAPS, Op::ENCAPS}) {
-    for (int pset = 0; pset < 3; ++pset) out.push_back({op, pset, Stop::FAULT});
-  }
-  return out;
-}
-
 }  // namespace
 
 TOP_TEST(top_kfault) {
   KfaultTest test(argc, argv);
-  std::vector<Sweep> chosen = select_cases(sweeps(), argc, argv);
-  std::vector<std::string> names = {"import"};
-  for (const Sweep& sweep : chosen) {
-    names.push_back(sweep.name() + "_unstopped");
-    names.push_back(sweep.name() + "_repeat");
-  }
-  test.bench.plan(names);
-  test.start();
-  if (test.probes_found()) {
-    for (const Sweep& sweep : chosen) test.run(sweep);
-  }
-  return test.bench.finish();
+  return test.run_all(sweeps_of({Stop::FAULT}), argc, argv);
 }
