@@ -444,4 +444,22 @@ class Bench {
   bool irq_prev_ = false;
 };
 
+// CASE LISTS
+// A test of fixed cases runs them in order, each opening its own case
+struct NamedCase {
+  const char* name;
+  std::function<void()> run;
+};
+
+inline int run_cases(Bench& bench, const std::vector<NamedCase>& cases) {
+  std::vector<std::string> names;
+  for (const NamedCase& c : cases) names.push_back(c.name);
+  bench.plan(names);
+  for (const NamedCase& c : cases) {
+    bench.begin_case(c.name);
+    c.run();
+  }
+  return bench.finish();
+}
+
 }  // namespace top

@@ -24,6 +24,34 @@ class Jobs {
 
   uint16_t next_tag() { return tag_++; }
 
+  // DECAPS of the c at in_addr, with K to key_addr under the memory policy
+  Descriptor decaps_descriptor(int pset, int slot, uint32_t in_addr, uint32_t key_addr) {
+    Descriptor desc;
+    desc.opcode = DHK_OP_DECAPS;
+    desc.pset = uint32_t(pset);
+    desc.slot = uint32_t(slot);
+    desc.tag = next_tag();
+    desc.in_addr = in_addr;
+    desc.key_addr = key_addr;
+    return desc;
+  }
+
+  Descriptor zeroize_descriptor(uint32_t slot) {
+    Descriptor desc;
+    desc.opcode = DHK_OP_ZEROIZE;
+    desc.slot = slot;
+    desc.tag = next_tag();
+    return desc;
+  }
+
+  // Opcode 0, refused with BAD_DESCRIPTOR
+  Descriptor refused_descriptor() {
+    Descriptor desc;
+    desc.opcode = 0;
+    desc.tag = next_tag();
+    return desc;
+  }
+
   JobResult import(int pset, int slot, const Bytes& dk, uint32_t policy = DHK_POLICY_MEMORY) {
     uint32_t addr = DK_AREA + 0x1000u * (dk_index_++ % 64);
     bench_.mem->write_bytes(addr, dk);
@@ -55,13 +83,7 @@ class Jobs {
     bench_.mem->write_bytes(c_addr, c);
     bench_.mem->write_bytes(key_addr, Bytes(32, 0x5A));
     bench_.mem->clear_written();
-    Descriptor desc;
-    desc.opcode = DHK_OP_DECAPS;
-    desc.pset = uint32_t(pset);
-    desc.slot = uint32_t(slot);
-    desc.tag = next_tag();
-    desc.in_addr = c_addr;
-    desc.key_addr = key_addr;
+    Descriptor desc = decaps_descriptor(pset, slot, c_addr, key_addr);
     last_ = desc;
     JobResult result = sw_.run(desc);
     TB_CHECK(result.completed && result.record.status == expected_status, "%s: DECAPS status %s, expected %s", what,

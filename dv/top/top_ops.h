@@ -270,6 +270,15 @@ inline std::vector<tb::AxiTxn> job_writes(Bench& bench, const Software& sw, size
   return out;
 }
 
+// Reads since a point in the log outside the descriptor ring
+inline size_t job_reads(Bench& bench, const Software& sw, size_t log_before) {
+  size_t reads = 0;
+  const auto& log = bench.mem->read_log();
+  uint64_t ring_end = uint64_t(sw.desc_base) + (uint64_t(DHK_DESC_BYTES) << sw.desc_log2);
+  for (size_t i = log_before; i < log.size(); ++i) reads += log[i].addr < sw.desc_base || log[i].addr >= ring_end;
+  return reads;
+}
+
 // PROBED TEST
 // A test of single jobs whose unit ports are followed while counting is set.
 class ProbedTest {

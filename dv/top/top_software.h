@@ -178,6 +178,10 @@ class Software {
   uint32_t status() { return bench_.read(DHK_REG_STATUS); }
   uint32_t slot_valid() { return DHK_FIELD(status(), STATUS_SLOT_VALID); }
 
+  void wait_idle(uint64_t limit) {
+    bench_.wait_for([&] { return (status() & DHK_STATUS_BUSY_MASK) == 0; }, limit, "engine idle");
+  }
+
   uint64_t wait_sweep(uint64_t limit = 20000) {
     uint64_t start = bench_.cycle;
     bench_.wait_for([&] { return (bench_.read(DHK_REG_STATUS) & DHK_STATUS_SWEEP_MASK) == 0; }, limit,

@@ -67,10 +67,6 @@ class PlacementTest {
   // HELPERS
   uint32_t status() { return sw.status(); }
 
-  void wait_idle() {
-    bench.wait_for([&] { return (status() & DHK_STATUS_BUSY_MASK) == 0; }, JOB_LIMIT, "engine idle");
-  }
-
   void restore_slots() {
     uint32_t valid = sw.slot_valid();
     if (!(valid & 1u)) jobs.import_ok(SET, 0, key_home.pair.dk, DHK_POLICY_MEMORY);
@@ -78,7 +74,7 @@ class PlacementTest {
   }
 
   void set_rings(uint32_t desc_base, uint32_t desc_log2, uint32_t comp_base, uint32_t comp_log2, const char* what) {
-    wait_idle();
+    sw.wait_idle(JOB_LIMIT);
     sw.desc_base = desc_base;
     sw.desc_log2 = desc_log2;
     sw.comp_base = comp_base;
@@ -87,14 +83,6 @@ class PlacementTest {
     TB_CHECK(bench.read(DHK_REG_DESC_BASE) == desc_base && bench.read(DHK_REG_DESC_SIZE) == desc_log2 &&
                  bench.read(DHK_REG_COMP_BASE) == comp_base && bench.read(DHK_REG_COMP_SIZE) == comp_log2,
              "%s: ring geometry not taken", what);
-  }
-
-  Descriptor zeroize_descriptor(uint32_t slot) {
-    Descriptor desc;
-    desc.opcode = DHK_OP_ZEROIZE;
-    desc.slot = slot;
-    desc.tag = jobs.next_tag();
-    return desc;
   }
 
   // Writes of the job since a point in the log that fall outside the completion ring and
@@ -126,11 +114,8 @@ class PlacementTest {
     TB_CHECK(result.completed && result.record.status == DHK_ST_BAD_DESCRIPTOR, "%s: status %s, expected BAD_DESCRIPTOR",
              what, status_name(result.record.status));
     TB_CHECK(stray_writes(writes_before, {}).empty(), "%s: write bursts outside the completion ring", what);
-    size_t job_reads = 0;
-    const auto& log = bench.mem->read_log();
-    uint64_t ring_end = uint64_t(sw.desc_base) + (uint64_t(DHK_DESC_BYTES) << sw.desc_log2);
-    for (size_t i = reads_before; i < log.size(); ++i) job_reads += log[i].addr < sw.desc_base || log[i].addr >= ring_end;
-    TB_CHECK(job_reads == 0, "%s: %zu input reads", what, job_reads);
+    size_t input_reads = job_reads(bench, sw, reads_before);
+    TB_CHECK(input_reads == 0, "%s: %zu input reads", what, input_reads);
     TB_CHECK(bench.entropy->taken().size() == words_before, "%s: %zu entropy words taken", what,
              bench.entropy->taken().size() - words_before);
     uint32_t slots_after = status() & SLOT_FIELDS;
@@ -283,7 +268,7 @@ class PlacementTest {
              comp_entries, reservation_breaks);
     TB_CHECK(max_queued <= DHK_QUEUE_DEPTH, "%s: STATUS.QUEUED read %u", what, max_queued);
     TB_CHECK(holds == 2, "%s: the completion ring was left full %d times, expected twice", what, holds);
-    wait_idle();
+    sw.wait_idle(JOB_LIMIT);
     sw.clear_irq();
     TB_CHECK(uint16_t(bench.read(DHK_REG_DESC_HEAD)) == sw.tail && sw.comp_count() == sw.tail,
              "%s: DESC_HEAD 0x%04x and COMP_COUNT 0x%04x at the end, DESC_TAIL 0x%04x", what,
@@ -391,13 +376,7 @@ class PlacementTest {
     Bytes image(AREA_BYTES, POISON);
     std::copy(encapsulated.c.begin(), encapsulated.c.end(), image.begin());
     bench.mem->write_bytes(AREA, image);
-    Descriptor desc;
-    desc.opcode = DHK_OP_DECAPS;
-    desc.pset = SET;
-    desc.slot = 0;
-    desc.tag = jobs.next_tag();
-    desc.in_addr = AREA;
-    desc.key_addr = AREA + key_off;
+    Descriptor desc = jobs.decaps_descriptor(SET, 0, AREA, AREA + key_off);
     size_t writes_before = bench.mem->write_log().size();
     JobResult result = sw.run(desc, JOB_LIMIT);
     TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "%s: status %s", what,
@@ -463,13 +442,7 @@ class PlacementTest {
     bench.mem->write_bytes(AREA + 0x100, encapsulated.c);
     bench.mem->write_bytes(SPARE_EK, key_spare.pair.ek);
     bench.mem->write_bytes(SPARE_K, Bytes(64, POISON));
-    Descriptor decaps;
-    decaps.opcode = DHK_OP_DECAPS;
-    decaps.pset = SET;
-    decaps.slot = 0;
-    decaps.tag = jobs.next_tag();
-    decaps.in_addr = AREA + 0x100;
-    decaps.key_addr = SPARE_K;
+    Descriptor decaps = jobs.decaps_descriptor(SET, 0, AREA + 0x100, SPARE_K);
     Descriptor encaps;
     encaps.opcode = DHK_OP_ENCAPS;
     encaps.pset = SET;
@@ -501,13 +474,7 @@ class PlacementTest {
     bench.mem->write_bytes(SPARE_C, first.c);
     bench.mem->write_bytes(AREA, second.c);
     bench.mem->write_bytes(SPARE_K, Bytes(32, POISON));
-    Descriptor a;
-    a.opcode = DHK_OP_DECAPS;
-    a.pset = SET;
-    a.slot = 0;
-    a.tag = jobs.next_tag();
-    a.in_addr = SPARE_C;
-    a.key_addr = AREA + 0x100;
+    Descriptor a = jobs.decaps_descriptor(SET, 0, SPARE_C, AREA + 0x100);
     Descriptor b = a;
     b.tag = jobs.next_tag();
     b.in_addr = AREA;
@@ -589,13 +556,7 @@ class PlacementTest {
     uint32_t c_top = uint32_t(SPACE - p768.ct_bytes);
     bench.mem->write_bytes(c_top, encapsulated.c);
     bench.mem->write_bytes(SPARE_K, Bytes(32, POISON));
-    Descriptor decaps;
-    decaps.opcode = DHK_OP_DECAPS;
-    decaps.pset = DHK_PSET_768;
-    decaps.slot = 2;
-    decaps.tag = jobs.next_tag();
-    decaps.in_addr = c_top;
-    decaps.key_addr = SPARE_K;
+    Descriptor decaps = jobs.decaps_descriptor(DHK_PSET_768, 2, c_top, SPARE_K);
     result = sw.run(decaps, JOB_LIMIT);
     TB_CHECK(result.completed && result.record.status == DHK_ST_OK && bench.mem->read_bytes(SPARE_K, 32) == encapsulated.K,
              "DECAPS-768 with c ending at 0xFFFFFFFF: status %s", status_name(result.record.status));
@@ -652,7 +613,7 @@ class PlacementTest {
              "DECAPS-1024 of the ENCAPS c at the top: status %s, or K is not the ENCAPS K",
              status_name(result.record.status));
 
-    JobResult cleared = sw.run(zeroize_descriptor(2), JOB_LIMIT);
+    JobResult cleared = sw.run(jobs.zeroize_descriptor(2), JOB_LIMIT);
     TB_CHECK(cleared.completed && cleared.record.status == DHK_ST_OK && (sw.slot_valid() & 4u) == 0,
              "ZEROIZE of slot 2 after the top-of-memory jobs");
   }
@@ -662,12 +623,7 @@ class PlacementTest {
 
 TOP_TEST(top_placement) {
   PlacementTest test(argc, argv);
-  Bench& bench = test.bench;
-  struct Case {
-    const char* name;
-    std::function<void()> run;
-  };
-  std::vector<Case> cases = {
+  std::vector<NamedCase> cases = {
       {"start", [&] { test.start(); }},
       {"rings_desc32_comp128_top", [&] { test.ring_case(0x00040000, 5, 0xFFFFF800, 7, "rings_desc32_comp128_top"); }},
       {"rings_desc64_comp32", [&] { test.ring_case(0x00044000, 6, 0x00048000, 5, "rings_desc64_comp32"); }},
@@ -678,13 +634,6 @@ TOP_TEST(top_placement) {
       {"refuse_buffers_past_top", [&] { test.refuse_buffers_past_top(); }},
       {"larger_sets_at_top_of_memory", [&] { test.larger_sets_at_top_of_memory(); }},
   };
-  cases = select_cases(cases, argc, argv, [](const Case& c) { return std::string(c.name); });
-  std::vector<std::string> names;
-  for (const Case& c : cases) names.push_back(c.name);
-  bench.plan(names);
-  for (const Case& c : cases) {
-    bench.begin_case(c.name);
-    c.run();
-  }
-  return bench.finish();
+  cases = select_cases(cases, argc, argv, [](const NamedCase& c) { return std::string(c.name); });
+  return run_cases(test.bench, cases);
 }

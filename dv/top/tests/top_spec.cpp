@@ -85,10 +85,6 @@ class SpecTest {
     }
   }
 
-  void wait_idle() {
-    bench.wait_for([&] { return (status() & DHK_STATUS_BUSY_MASK) == 0; }, JOB_LIMIT, "engine idle");
-  }
-
   // Waits the given cycles and fails if STATUS.BUSY was seen in between.
   void expect_quiet(uint64_t cycles, const char* what) {
     uint64_t end = bench.cycle + cycles;
@@ -109,29 +105,13 @@ class SpecTest {
     bench.mem->write_error_rule = nullptr;
     bench.mem->read_beat_rule = nullptr;
     bench.write_ok(DHK_REG_CTRL, DHK_CTRL_SOFT_RESET_MASK);
-    wait_idle();
+    sw.wait_idle(JOB_LIMIT);
     uint32_t st = status();
     TB_CHECK((st & (DHK_STATUS_FATAL_MASK | DHK_STATUS_BUSY_MASK)) == 0, "%s: STATUS 0x%08x after the soft reset",
              what, st);
     sw.forget_counts();
     for (uint32_t i = 0; i < (1u << sw.comp_log2); ++i) sw.poison_record(uint16_t(i));
     sw.clear_irq();
-  }
-
-  Descriptor zeroize_descriptor(uint32_t slot) {
-    Descriptor desc;
-    desc.opcode = DHK_OP_ZEROIZE;
-    desc.slot = slot;
-    desc.tag = jobs.next_tag();
-    return desc;
-  }
-
-  // Opcode 0, refused with BAD_DESCRIPTOR
-  Descriptor refused_descriptor() {
-    Descriptor desc;
-    desc.opcode = 0;
-    desc.tag = jobs.next_tag();
-    return desc;
   }
 
   // ENCAPS to the spare key, with ek at SPARE_EK, c to SPARE_OUT and K poisoned at SPARE_K
@@ -165,14 +145,7 @@ class SpecTest {
     bench.mem->write_bytes(c_addr, c);
     bench.mem->write_bytes(key_addr, Bytes(32, K_POISON));
     bench.mem->clear_written();
-    Descriptor desc;
-    desc.opcode = DHK_OP_DECAPS;
-    desc.pset = SET;
-    desc.slot = uint32_t(slot);
-    desc.tag = jobs.next_tag();
-    desc.in_addr = c_addr;
-    desc.key_addr = key_addr;
-    return desc;
+    return jobs.decaps_descriptor(SET, slot, c_addr, key_addr);
   }
 
   // Runs a job that must end with the given status and write nothing but its record.
@@ -187,11 +160,8 @@ class SpecTest {
     TB_CHECK(job_writes(bench, sw, writes_before).empty(), "%s: write bursts outside the completion ring", what);
     expect_bursts_complete(what);
     if (expected == DHK_ST_BAD_DESCRIPTOR || expected == DHK_ST_SLOT_EMPTY) {
-      size_t job_reads = 0;
-      const auto& log = bench.mem->read_log();
-      uint32_t ring_end = sw.desc_base + (DHK_DESC_BYTES << sw.desc_log2);
-      for (size_t i = reads_before; i < log.size(); ++i) job_reads += log[i].addr < sw.desc_base || log[i].addr >= ring_end;
-      TB_CHECK(job_reads == 0, "%s: %zu input reads for a refused descriptor", what, job_reads);
+      size_t input_reads = job_reads(bench, sw, reads_before);
+      TB_CHECK(input_reads == 0, "%s: %zu input reads for a refused descriptor", what, input_reads);
       TB_CHECK(bench.entropy->taken().size() == words_before, "%s: entropy taken for a refused descriptor", what);
     }
   }
@@ -208,7 +178,7 @@ class SpecTest {
     bench.write_ok(DHK_REG_COMP_SIZE, sw.comp_log2);
     bench.write_ok(DHK_REG_IRQ_ENABLE, ALL_IRQ);
     for (uint32_t i = 0; i < (1u << sw.comp_log2); ++i) sw.poison_record(uint16_t(i));
-    Descriptor zeroize = zeroize_descriptor(2);
+    Descriptor zeroize = jobs.zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
     sw.doorbell();
     bench.write_ok(DHK_REG_KEYBUS_TIMEOUT, 0x00000777);
@@ -276,7 +246,7 @@ class SpecTest {
     bench.write_ok(DHK_REG_DESC_SIZE, sw.desc_log2);
     bench.write_ok(DHK_REG_COMP_SIZE, sw.comp_log2);
     for (uint32_t i = 0; i < (1u << sw.comp_log2); ++i) sw.poison_record(uint16_t(i));
-    Descriptor refused = refused_descriptor();
+    Descriptor refused = jobs.refused_descriptor();
     uint16_t number = sw.post(refused);
     sw.doorbell();
     bench.wait_for([&] { return sw.comp_count() == uint16_t(sw.comp_head + 1); }, JOB_LIMIT, "refused record");
@@ -380,7 +350,7 @@ class SpecTest {
     expect_snapshot(before, "partial strobes");
 
     // A posted descriptor behind a doorbell of partial strobe is not taken
-    Descriptor zeroize = zeroize_descriptor(2);
+    Descriptor zeroize = jobs.zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
     uint8_t resp = bench.write(DHK_REG_DESC_TAIL, sw.tail, 0x1);
     TB_CHECK(resp == AXI_SLVERR, "DESC_TAIL write with strobe 0x1 answered %d", resp);
@@ -587,7 +557,7 @@ class SpecTest {
 
   // The fetch is refused, the engine enters FATAL and DESC_HEAD stays where it was.
   void fetch_error(const std::function<uint8_t(const tb::AxiTxn&, int)>& beat_rule, const char* what) {
-    Descriptor zeroize = zeroize_descriptor(2);
+    Descriptor zeroize = jobs.zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
     uint32_t entry = sw.desc_entry(number);
     bool hit = false;
@@ -626,7 +596,7 @@ class SpecTest {
   }
 
   void exokay_record() {
-    Descriptor zeroize = zeroize_descriptor(2);
+    Descriptor zeroize = jobs.zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
     uint32_t entry = sw.comp_entry(number);
     bench.mem->write_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t { return txn.addr == entry ? AXI_EXOKAY : 0; };
@@ -643,14 +613,14 @@ class SpecTest {
   // In FATAL, COMP_HEAD takes writes, and the ring geometry follows the in-use rule on whatever
   // STATUS.BUSY reads.
   void registers_in_fatal() {
-    Descriptor refused = refused_descriptor();
+    Descriptor refused = jobs.refused_descriptor();
     sw.post(refused);
     sw.doorbell();
     uint16_t unread = sw.comp_head;
     bench.wait_for([&] { return sw.comp_count() == uint16_t(unread + 1); }, JOB_LIMIT, "refused record");
     sw.clear_irq();
 
-    Descriptor zeroize = zeroize_descriptor(2);
+    Descriptor zeroize = jobs.zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
     uint32_t entry = sw.comp_entry(number);
     bench.mem->write_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t { return txn.addr == entry ? AXI_SLVERR : 0; };
@@ -750,7 +720,7 @@ class SpecTest {
   void ctrl_in_fatal() {
     restore_slots();
     if (!(sw.slot_valid() & 8u)) jobs.import_ok(SET, 3, key_spare.pair.dk, DHK_POLICY_MEMORY);
-    Descriptor zeroize = zeroize_descriptor(2);
+    Descriptor zeroize = jobs.zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
     uint32_t entry = sw.desc_entry(number);
     bench.mem->read_error_rule = [&](const tb::AxiTxn& txn) -> uint8_t { return txn.addr == entry ? AXI_SLVERR : 0; };
@@ -770,7 +740,7 @@ class SpecTest {
              "ABORT with a zeroize mask in FATAL: STATUS 0x%08x", st);
 
     bench.write_ok(DHK_REG_CTRL, DHK_CTRL_SOFT_RESET_MASK | (0x8u << DHK_CTRL_ZEROIZE_SHIFT));
-    wait_idle();
+    sw.wait_idle(JOB_LIMIT);
     st = status();
     TB_CHECK((st & DHK_STATUS_FATAL_MASK) == 0 && DHK_FIELD(st, STATUS_SLOT_VALID) == 0x3,
              "soft reset with slot 3 in its mask out of FATAL: STATUS 0x%08x", st);
@@ -931,12 +901,12 @@ class SpecTest {
   // IRQ_STATUS and o_irq through a soft reset
   void soft_reset_keeps_irq_status() {
     sw.clear_irq();
-    Descriptor refused = refused_descriptor();
+    Descriptor refused = jobs.refused_descriptor();
     sw.post(refused);
     sw.doorbell();
     bench.wait_for([&] { return sw.comp_count() == uint16_t(sw.comp_head + 1); }, JOB_LIMIT, "refused record");
     bench.write_ok(DHK_REG_CTRL, DHK_CTRL_SOFT_RESET_MASK);
-    wait_idle();
+    sw.wait_idle(JOB_LIMIT);
     TB_CHECK(bench.read(DHK_REG_IRQ_STATUS) == (DHK_IRQ_DONE_MASK | DHK_IRQ_ERROR_MASK) && bench.top->o_irq,
              "IRQ_STATUS 0x%x and o_irq %d after the soft reset", bench.read(DHK_REG_IRQ_STATUS), bench.top->o_irq);
     TB_CHECK(bench.read(DHK_REG_COMP_COUNT) == 0 && bench.read(DHK_REG_DESC_TAIL) == 0, "ring counts after the soft reset");
@@ -998,7 +968,7 @@ class SpecTest {
     expect_refused_job(keygen, DHK_ST_BAD_DESCRIPTOR, "KEYGEN with ek one beat past 0xFFFFFFFF");
     TB_CHECK(sw.slot_valid() & 4u, "refused KEYGEN emptied slot 2");
 
-    Descriptor zeroize = zeroize_descriptor(2);
+    Descriptor zeroize = jobs.zeroize_descriptor(2);
     JobResult cleared = sw.run(zeroize, JOB_LIMIT);
     TB_CHECK(cleared.completed && cleared.record.status == DHK_ST_OK && (sw.slot_valid() & 4u) == 0,
              "ZEROIZE of slot 2 after the KEYGEN");
@@ -1009,7 +979,7 @@ class SpecTest {
   void soft_reset_meets_issued_record() {
     sw.clear_irq();
     bench.mem->config().latency = 400;
-    Descriptor refused = refused_descriptor();
+    Descriptor refused = jobs.refused_descriptor();
     uint16_t number = sw.post(refused);
     uint32_t entry = sw.comp_entry(number);
     size_t writes_before = bench.mem->write_log().size();
@@ -1017,7 +987,7 @@ class SpecTest {
     bench.wait_for([&] { return bench.mem->write_log().size() > writes_before; }, JOB_LIMIT, "record burst issued");
     bench.write_ok(DHK_REG_CTRL, DHK_CTRL_SOFT_RESET_MASK);
     uint64_t accepted = bench.write_accept_cycle;
-    wait_idle();
+    sw.wait_idle(JOB_LIMIT);
     bench.mem->config().latency = 100;
     bool met = bench.mem->write_log().size() == writes_before + 1 && bench.mem->write_log().back().addr == entry &&
                last_write_response > accepted;
@@ -1189,7 +1159,7 @@ class SpecTest {
     expect_split(false, writes, gen_addr, params.ek_bytes, "ek write of KEYGEN");
 
     for (int slot : {2, 3}) {
-      Descriptor zeroize = zeroize_descriptor(uint32_t(slot));
+      Descriptor zeroize = jobs.zeroize_descriptor(uint32_t(slot));
       sw.run(zeroize, JOB_LIMIT);
     }
     TB_CHECK((sw.slot_valid() & 0xCu) == 0, "slots 2 and 3 not empty after ZEROIZE");
@@ -1279,9 +1249,9 @@ class SpecTest {
     bench.entropy->fail_after(0);
     size_t words = bench.entropy->taken().size();
 
-    Descriptor refused = refused_descriptor();
+    Descriptor refused = jobs.refused_descriptor();
     expect_refused_job(refused, DHK_ST_BAD_DESCRIPTOR, "refused descriptor with i_es_error high");
-    Descriptor zeroize = zeroize_descriptor(2);
+    Descriptor zeroize = jobs.zeroize_descriptor(2);
     JobResult result = sw.run(zeroize, JOB_LIMIT);
     TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "ZEROIZE with i_es_error high: %s",
              status_name(result.record.status));
@@ -1328,7 +1298,7 @@ class SpecTest {
     bench.wait_for([&] { return bench.keybus->offering(); }, JOB_LIMIT, "key-bus offer");
     uint64_t offered = bench.cycle;
 
-    Descriptor refused = refused_descriptor();
+    Descriptor refused = jobs.refused_descriptor();
     sw.post(refused);
     sw.doorbell();
     bench.write_ok(DHK_REG_IRQ_ENABLE, ALL_IRQ);
@@ -1364,7 +1334,7 @@ class SpecTest {
     sw.clear_irq();
     bench.write_ok(DHK_REG_IRQ_ENABLE, ALL_IRQ);
     bench.irq_rises.clear();
-    Descriptor refused = refused_descriptor();
+    Descriptor refused = jobs.refused_descriptor();
     sw.post(refused);
     sw.doorbell();
     bench.wait_for([&] { return bench.top->o_irq != 0; }, JOB_LIMIT, "interrupt of a refused descriptor");
@@ -1415,13 +1385,13 @@ class SpecTest {
 
 TOP_TEST(top_spec) {
   SpecTest test(argc, argv);
-  Bench& bench = test.bench;
-  struct Case {
-    const char* name;
-    std::function<void()> run;
-  };
-  std::vector<Case> cases = {
-      {"ctrl_ignored_during_sweep", [&] { test.ctrl_ignored_during_sweep(); }},
+  // The sweep case brings the engine up, and every other case needs the two home slots
+  std::vector<NamedCase> cases = {
+      {"ctrl_ignored_during_sweep",
+       [&] {
+         test.ctrl_ignored_during_sweep();
+         test.restore_slots();
+       }},
       {"reserved_bits_read_zero", [&] { test.reserved_bits_read_zero(); }},
       {"ring_size_above_eight_ignored", [&] { test.ring_size_above_eight(); }},
       {"partial_strobe_slverr_no_effect", [&] { test.partial_strobe(); }},
@@ -1460,15 +1430,5 @@ TOP_TEST(top_spec) {
       {"irq_follows_status_and_enable", [&] { test.irq_timing(); }},
       {"reset_values_after_use", [&] { test.reset_values_after_use(); }},
   };
-  std::vector<std::string> names;
-  for (const Case& c : cases) names.push_back(c.name);
-  bench.plan(names);
-
-  // The sweep case brings the engine up, and every other case needs the two home slots
-  for (size_t i = 0; i < cases.size(); ++i) {
-    bench.begin_case(cases[i].name);
-    cases[i].run();
-    if (i == 0) test.restore_slots();
-  }
-  return bench.finish();
+  return run_cases(test.bench, cases);
 }

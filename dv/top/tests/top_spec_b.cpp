@@ -134,21 +134,6 @@ class SpecBTest {
     if (!(valid & 2u)) jobs.import_ok(SET, 1, key_keybus.pair.dk, DHK_POLICY_KEYBUS);
   }
 
-  Descriptor refused_descriptor() {
-    Descriptor desc;
-    desc.opcode = 0;
-    desc.tag = jobs.next_tag();
-    return desc;
-  }
-
-  Descriptor zeroize_descriptor(int slot) {
-    Descriptor desc;
-    desc.opcode = DHK_OP_ZEROIZE;
-    desc.slot = uint32_t(slot);
-    desc.tag = jobs.next_tag();
-    return desc;
-  }
-
   Descriptor encaps_descriptor(uint32_t ek_addr, uint32_t out_addr, uint32_t key_addr, uint32_t policy) {
     bench.mem->write_bytes(key_addr & ~31u, Bytes(64, K_POISON));
     Descriptor desc;
@@ -176,14 +161,7 @@ class SpecBTest {
   Descriptor decaps_descriptor(int slot, const Bytes& c, uint32_t c_addr, uint32_t key_addr) {
     bench.mem->write_bytes(c_addr, c);
     bench.mem->write_bytes(key_addr, Bytes(32, K_POISON));
-    Descriptor desc;
-    desc.opcode = DHK_OP_DECAPS;
-    desc.pset = SET;
-    desc.slot = uint32_t(slot);
-    desc.tag = jobs.next_tag();
-    desc.in_addr = c_addr;
-    desc.key_addr = key_addr;
-    return desc;
+    return jobs.decaps_descriptor(SET, slot, c_addr, key_addr);
   }
 
   uint32_t comp_entry(uint16_t number) const {
@@ -307,7 +285,7 @@ class SpecBTest {
     bench.mem->config().latency = 100;
 
     // A record unread, nothing posted, engine idle
-    Descriptor refused = refused_descriptor();
+    Descriptor refused = jobs.refused_descriptor();
     sw.post(refused);
     sw.doorbell();
     bench.wait_for([&] { return sw.comp_count() == uint16_t(sw.comp_head + 1); }, JOB_LIMIT, "refused record");
@@ -321,12 +299,12 @@ class SpecBTest {
     sw.comp_log2 = 0;
     bench.write_ok(DHK_REG_COMP_SIZE, 0);
     sw.poison_record(0);
-    refused = refused_descriptor();
+    refused = jobs.refused_descriptor();
     uint16_t count = sw.comp_head;
     uint16_t first = sw.post(refused);
     sw.doorbell();
     bench.wait_for([&] { return sw.comp_count() == uint16_t(count + 1); }, JOB_LIMIT, "first record");
-    Descriptor second = refused_descriptor();
+    Descriptor second = jobs.refused_descriptor();
     sw.post(second);
     sw.doorbell();
     bench.ticks(500);
@@ -358,7 +336,7 @@ class SpecBTest {
     wait_idle();
     sw.clear_irq();
     bench.write_ok(DHK_REG_IRQ_ENABLE, 0);
-    Descriptor refused = refused_descriptor();
+    Descriptor refused = jobs.refused_descriptor();
     sw.post(refused);
     sw.doorbell();
     bench.wait_for([&] { return sw.comp_count() == uint16_t(sw.comp_head + 1); }, JOB_LIMIT, "refused record");
@@ -385,7 +363,7 @@ class SpecBTest {
     // Doorbells
     for (int i = 0; i < 4; ++i) {
       Lite::Order order = i % 2 ? Lite::Order::DATA_FIRST : Lite::Order::ADDRESS_FIRST;
-      refused = refused_descriptor();
+      refused = jobs.refused_descriptor();
       sw.post(refused);
       size_t reads = bench.mem->read_log().size();
       bench.write(DHK_REG_DESC_TAIL, sw.tail, 0xF, order);
@@ -438,7 +416,7 @@ class SpecBTest {
   // UNUSED FIELDS OF ENCAPS AND KEYGEN
   void keygen_encaps_unused_fields() {
     restore_slots();
-    JobResult cleared = sw.run(zeroize_descriptor(2), JOB_LIMIT);
+    JobResult cleared = sw.run(jobs.zeroize_descriptor(2), JOB_LIMIT);
     TB_CHECK(cleared.completed && cleared.record.status == DHK_ST_OK, "ZEROIZE of slot 2");
     uint32_t slots_before = slots();
 
@@ -840,7 +818,7 @@ class SpecBTest {
     const uint32_t regs[2] = {DHK_REG_COMP_COUNT, DHK_REG_IRQ_STATUS};
     for (int round = 0; round < 10; ++round) {
       uint16_t count = sw.comp_count();
-      Descriptor refused = refused_descriptor();
+      Descriptor refused = jobs.refused_descriptor();
       uint16_t number = sw.post(refused);
       uint32_t entry = comp_entry(number);
       size_t from = ports.size();
@@ -911,7 +889,7 @@ class SpecBTest {
            return encaps_descriptor(EK_A, OUT_A, K_A, DHK_POLICY_MEMORY);
          }},
         {"KEYGEN", [&](int) { return keygen_descriptor(3, OUT_B, DHK_POLICY_MEMORY); }},
-        {"ZEROIZE", [&](int) { return zeroize_descriptor(3); }},
+        {"ZEROIZE", [&](int) { return jobs.zeroize_descriptor(3); }},
     };
     for (const Pair& pair : pairs) {
       uint64_t cycles[2] = {0, 0};
@@ -937,7 +915,7 @@ class SpecBTest {
     bench.mem->config().latency = 400;
     for (int round = 0; round < 3; ++round) {
       uint16_t head = uint16_t(bench.read(DHK_REG_DESC_HEAD));
-      Descriptor refused = refused_descriptor();
+      Descriptor refused = jobs.refused_descriptor();
       uint16_t number = sw.post(refused);
       uint32_t entry = sw.desc_base + DHK_DESC_BYTES * (number & ((1u << sw.desc_log2) - 1));
       size_t from = ports.size();
@@ -988,7 +966,7 @@ class SpecBTest {
     bench.write_ok(DHK_REG_IRQ_ENABLE, DHK_IRQ_DONE_MASK | DHK_IRQ_FATAL_MASK);
     bench.write_ok(DHK_REG_KEYBUS_TIMEOUT, 0x00ABCDE0);
     for (uint32_t i = 0; i < (1u << sw.comp_log2); ++i) sw.poison_record(uint16_t(i));
-    JobResult refused = sw.run(refused_descriptor(), JOB_LIMIT);
+    JobResult refused = sw.run(jobs.refused_descriptor(), JOB_LIMIT);
     TB_CHECK(refused.completed && refused.record.status == DHK_ST_BAD_DESCRIPTOR, "refused job in the moved rings");
 
     // Soft reset in the load phase of a DECAPS
@@ -1101,7 +1079,7 @@ class SpecBTest {
   // I_RST_N OUT OF FATAL
   void rst_n_leaves_fatal() {
     wait_idle();
-    Descriptor zeroize = zeroize_descriptor(2);
+    Descriptor zeroize = jobs.zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
     uint32_t entry = sw.desc_base + DHK_DESC_BYTES * (number & ((1u << sw.desc_log2) - 1));
     bench.mem->read_error_rule = [entry](const tb::AxiTxn& txn) -> uint8_t {
@@ -1126,7 +1104,7 @@ class SpecBTest {
     }
     sw.forget_counts();
     sw.configure();
-    JobResult result = sw.run(zeroize_descriptor(2), JOB_LIMIT);
+    JobResult result = sw.run(jobs.zeroize_descriptor(2), JOB_LIMIT);
     TB_CHECK(result.completed && result.record.status == DHK_ST_OK, "ZEROIZE after i_rst_n from FATAL: %s",
              status_name(result.record.status));
   }
@@ -1141,7 +1119,7 @@ class SpecBTest {
     TB_CHECK(st & DHK_STATUS_SWEEP_MASK, "ring set-up did not fit in the sweep: STATUS 0x%08x", st);
     TB_CHECK(bench.read(DHK_REG_DESC_BASE) == sw.desc_base && bench.read(DHK_REG_COMP_SIZE) == sw.comp_log2,
              "ring set-up during the sweep not taken");
-    Descriptor zeroize = zeroize_descriptor(2);
+    Descriptor zeroize = jobs.zeroize_descriptor(2);
     uint16_t number = sw.post(zeroize);
     sw.doorbell();
     try_geometry(false, "descriptor posted during the sweep");
@@ -1165,12 +1143,7 @@ class SpecBTest {
 
 TOP_TEST(top_spec_b) {
   SpecBTest test(argc, argv);
-  Bench& bench = test.bench;
-  struct Case {
-    const char* name;
-    std::function<void()> run;
-  };
-  std::vector<Case> cases = {
+  std::vector<NamedCase> cases = {
       {"sweep_and_import", [&] { test.sweep_and_import(); }},
       {"register_widths_and_reserved_bits", [&] { test.register_widths_and_reserved_bits(); }},
       {"ring_geometry_ignored_while_in_use", [&] { test.ring_geometry_in_use(); }},
@@ -1190,12 +1163,5 @@ TOP_TEST(top_spec_b) {
       {"rst_n_leaves_fatal", [&] { test.rst_n_leaves_fatal(); }},
       {"geometry_ignored_behind_sweep_doorbell", [&] { test.geometry_behind_sweep_doorbell(); }},
   };
-  std::vector<std::string> names;
-  for (const Case& c : cases) names.push_back(c.name);
-  bench.plan(names);
-  for (const Case& c : cases) {
-    bench.begin_case(c.name);
-    c.run();
-  }
-  return bench.finish();
+  return run_cases(test.bench, cases);
 }
