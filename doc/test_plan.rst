@@ -1216,10 +1216,10 @@ soft reset, no K in memory, c of an ENCAPS, the entropy words and the slots
 as above. After the stops at O - 1 and O, an ML-KEM-512 DECAPS on slot 0
 runs in the same child and must offer the model's K under an OK record. The
 queued job is a DECAPS of the empty slot 3, which ends in SLOT_EMPTY when it
-runs and takes no entropy. Each child writes the counts of the cover
-properties it reached, and the parent adds them to the counts of the test,
-because the stops of the key-bus cover points are only reached in the
-children. The two parts took about 14 CPU seconds each without these counts
+runs and takes no entropy. Each child of the three sweep tests writes the
+counts of the cover properties it reached, and the parent adds them to the
+counts of the test, because the stops of the key-bus cover points are only
+reached in the children. The two parts took about 14 CPU seconds each without these counts
 and 18 with them.
 
 Internal fault at the K burst
