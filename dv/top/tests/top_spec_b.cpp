@@ -1157,7 +1157,7 @@ class SpecBTest {
     // not negative, and returns the doorbell and the record response
     auto run = [&](int64_t lead, uint64_t& response) {
       sw.clear_irq();
-      uint16_t number = sw.post(refused_descriptor());
+      uint16_t number = sw.post(jobs.refused_descriptor());
       uint32_t entry = comp_entry(number);
       size_t from = ports.size();
       uint64_t doorbell = sw.doorbell();
@@ -1224,7 +1224,7 @@ class SpecBTest {
   void start_decaps(int behind) {
     dhk::EncapsResult encapsulated = jobs.encaps_fresh(SET, key_memory);
     sw.post(decaps_descriptor(0, encapsulated.c, C_A, K_A));
-    for (int i = 0; i < behind; ++i) sw.post(refused_descriptor());
+    for (int i = 0; i < behind; ++i) sw.post(jobs.refused_descriptor());
     bench.mem->clear_written();
     size_t words = bench.entropy->taken().size();
     sw.doorbell();
@@ -1365,7 +1365,7 @@ class SpecBTest {
       sw.configure();
       uint64_t latency = sw.write_latency();
       bench.mem->clear_written();
-      Descriptor zeroize = zeroize_descriptor(2);
+      Descriptor zeroize = jobs.zeroize_descriptor(2);
       uint16_t number = sw.post(zeroize);
       sw.doorbell();
       uint32_t st = status();
