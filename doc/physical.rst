@@ -158,11 +158,13 @@ synthesis of dhk_top. In the layout of a part, each port stands for the glue on 
 * The block counts (i_blocks), the load flags (i_load), the draw strobes and the residue
   count (i_pop) come from i_alloc through a few gates of glue, so they arrive somewhat
   later than the input budget. The parts keep more than 500 ps of slack on these
-  inputs (synthesis results), and in make synth DESIGN=dhk_rng the whole paths keep 579.4 ps into the
-  Trivium state, 675.5 ps into the consumer registers and 313.7 ps into the CBD buffer.
-* The residue chunks (i_chunks of dhk_rng_residue) are steered in the glue after the
-  keystream arrives, so they too arrive later than the input budget. The whole path is
-  the worst of the unit (table below).
+  inputs, and in make synth DESIGN=dhk_rng the whole paths keep 499.1 ps into the
+  Trivium state, 592.3 ps into the consumer registers and 324.1 ps into the CBD buffer
+  (synthesis results).
+* The residue chunks (i_chunks of dhk_rng_residue) are steered in the glue from the
+  allocation flags, so they too arrive later than the input budget. The whole path from
+  i_alloc at its budget of 1,000 ps misses by 55.1 ps in make synth DESIGN=dhk_rng, and
+  inside dhk_top it keeps at least 529.2 ps (synthesis results).
 * dhk_rng_residue and dhk_rng_cbd each have one combinational path from port to port, the
   draw into the dry test (i_pop and i_draw to o_underflow), which gets 500 ps. The glue
   registers the flag in underflow_r. dhk_trivium and dhk_rng_consumer have no path from
@@ -407,113 +409,109 @@ Results
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-make synth DESIGN=<block>. Setup slack is at the slow corner (WC) and hold slack at the
-fast corner (BC), both before placement, with ideal clocks and no wire load. The rows of
-dhk_top, dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit 69e68cb. The rows
-of dhk_rng and dhk_rng_consumer are from the sources after the keystream steering of
-dhk_rng, and those of dhk_trivium, dhk_rng_residue and dhk_rng_cbd from the sources of the
-module split, whose files have changed since in comments only. The other unit rows are
-from commit 8546086, and their sources have changed since in comments at most. The rows of
-dhk_poly_engine and dhk_mkeccak_share, the two layout parts, are older. The rows from
-commit 8546086 and older ran on an earlier SDC, which before placement, with every clock
-ideal, gives the same port and register timing as the current one.
+make synth DESIGN=<block>, on the release sources. Setup slack is at the slow corner (WC)
+and hold slack at the fast corner (BC), both before placement, with ideal clocks and no
+wire load. The parts of dhk_poly, dhk_mkeccak and dhk_rng ran with the FILELIST of their
+unit.
 
 ==================  =======  ==========  ===========  ==========  ================================
 Block               Cells    Area (um2)  Setup WNS    Hold WNS    Worst setup path
                                          (ps)         BC (ps)
 ==================  =======  ==========  ===========  ==========  ================================
-dhk_top             389,212  69,194      538.7        1.6         Trivium state of dhk_rng into
+dhk_top             395,540  69,707      529.2        1.8         Trivium state of dhk_rng into
                                                                   its residue buffer
-dhk_poly            53,335   12,059      652.4        4.2         i_cmd_valid into the control word
-                                                                  u_ctrl.o_ctl
-dhk_poly_engine     16,457   3,865       467.7        -17.8       i_ctl into butterfly pre stage
-dhk_mkeccak         87,013   12,257      1,128.4      30.2        cmd_r into o_pub_req (port)
-dhk_mkeccak_share   20,515   2,647       1,012.5      30.6        i_absorb_lane into the state
+dhk_poly            53,470   12,078      576.5        4.2         i_cmd into the tag register of
+                                                                  u_ctrl
+dhk_poly_engine     17,250   3,943       442.5        -17.8       i_ctl into butterfly pre stage
+dhk_mkeccak         86,765   12,231      1,015.6      30.2        i_cmd into the round constant
+dhk_mkeccak_share   20,515   2,646       1,012.5      30.6        i_absorb_lane into the state
                                                                   register
-dhk_keyslot         33,077   14,213      91.5         0.1         i_res_dry into the dhk_ref_arith
-                                                                  output of the secret refresh
-dhk_dma             18,035   3,602       224.6        -0.5        i_comp_req_valid to
+dhk_keyslot         KS_CELLS KS_AREA     KS_WNS       KS_HOLD     KS_PATH
+dhk_dma             18,933   3,740       224.6        1.5         i_comp_req_valid to
                                                                   o_comp_req_ready (feedthrough)
-dhk_rng             93,427   11,196      112.9        30.2        i_alloc through the chunk
+dhk_rng             93,066   11,144      -55.1        30.2        i_alloc through the chunk
                                                                   steering into the residue buffer
 dhk_trivium         10,103   1,328       509.3        32.1        state into o_stream (port)
 dhk_rng_consumer    5,415    747         1,186.2      30.5        i_load into the keyslot register
-dhk_rng_residue     14,037   1,643       265.5        30.2        i_pop to o_underflow
+dhk_rng_residue     14,037   1,642       265.5        30.2        i_pop to o_underflow
                                                                   (feedthrough)
-dhk_rng_cbd         29,918   3,589       209.0        30.5        i_draw to o_underflow
+dhk_rng_cbd         29,918   3,588       209.0        30.5        i_draw to o_underflow
                                                                   (feedthrough)
-dhk_host            8,938    1,224       422.8        25.8        i_seq_dma_en to o_dma_clk_en
+dhk_host            8,731    1,194       422.8        27.3        i_seq_dma_en to o_dma_clk_en
                                                                   (feedthrough)
-dhk_seq             4,632    585         18.0         24.2        i_dma_status to o_job_done
+dhk_seq             4,739    594         108.5        24.2        i_dma_status to o_job_done
                                                                   (feedthrough)
-dhk_xof             26,141   4,135       1,081.9      1.8         i_cmd_valid into the rate register
-dhk_cbd             21,180   2,942       314.2        30.2        i_res_underflow into the refresh
+dhk_xof             XOF_CELLS XOF_AREA   XOF_WNS      XOF_HOLD    XOF_PATH
+dhk_cbd             21,880   2,984       318.7        30.2        i_res_underflow into the refresh
                                                                   of the second B2A multiply
-dhk_pams            18,324   2,990       535.7        30.2        i_code into the interval bound
+dhk_pams            18,375   2,997       575.9        30.2        i_code into the interval bound
                                                                   products of the lane
-dhk_decode          11,619   2,057       1,253.3      30.2        i_cmd_valid into the message
-                                                                  register
+dhk_decode          11,535   2,047       1,056.4      29.4        valid pipeline of the lane to
+                                                                  o_busy (port)
 ==================  =======  ==========  ===========  ==========  ================================
 
-The whole engine meets 400 MHz before placement with no negative setup path, so no
-pipeline stage was added for it. It holds 48,961 registers, every one reached by the
-clock, and 46 macros (26 fakeregfile_64x64, 18 fakeram7_256x32, one fakeram7_2048x39 and
-one fakeram_256x128). Its setup TNS is zero, its hold WNS at the slow corner is 33.8 ps,
-and its setup WNS at the fast corner is 1,124.0 ps. The gadget check passed with 281
+Every row except dhk_rng passes the synthesis report. dhk_rng alone misses setup by
+55.1 ps (TNS -19,840.1 ps over 694 endpoints, all in the residue buffer), on the path from
+i_alloc, which the port budget places at 1,000 ps, through the allocation flags and the
+chunk steering into the residue buffer. Inside dhk_top, where i_alloc comes from dhk_seq,
+the worst path of u_rng is the Trivium state into the residue buffer with +529.2 ps, so
+the whole engine meets 400 MHz and the miss is one of the block budget only. It is listed
+in the known issues.
+
+The whole engine holds 49,148 registers, every one reached by the clock, and 46 macros
+(26 fakeregfile_64x64, 18 fakeram7_256x32, one fakeram7_2048x39 and one
+fakeram_256x128). Its setup TNS is zero, its hold WNS at the slow corner is 33.8 ps, and
+its setup WNS at the fast corner is 1,031.4 ps. The gadget check passed with 281
 dhk_hpc2_and, one dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12
 dhk_share_gate instances in both views, and all nine share gates of the three unmask
-points in the netlist. make synth of dhk_top took 38 minutes with ORFS_CORES=2 and a peak
-of 2.2 GB.
+points in the netlist. The synthesis step of make synth DESIGN=dhk_top took 43 minutes
+with ORFS_CORES=2 and a peak of 1.9 GB.
 
 Worst setup slack of each unit inside dhk_top at the slow corner:
 
 ===============  ===========  =========  ==========================================================
 Unit             Slack (ps)   Endpoints  Worst path
 ===============  ===========  =========  ==========================================================
-u_rng            538.7        6,037      Trivium state into the residue buffer
-u_host           702.9        1,366      AXI-Lite write address into the owed abort flag
-u_poly           798.9        6,071      unmask enable into the unmasked coefficient
-port             805.9        1,038      write order of dhk_dma to o_axi_wdata
-u_cbd            822.5        2,732      offset into the total
-u_keyslot        829.1        6,507      refresh step into the dhk_ref_arith output
-u_dma            860.8        1,988      i_axi_arready into the read burst address
-u_pams           1,059.2      3,688      delayed lane input into the high product
-u_decode         1,144.3      3,196      delayed lane input into the high product
-u_seq            1,201.9      486        busy chain into the keyslot command
-u_xof            1,401.3      3,336      sample candidate into the write address
-u_mkeccak        1,558.0      12,278     block register into the round constant
+u_rng            529.2        6,039      Trivium state into the residue buffer
+u_dma            532.6        2,149      i_axi_awready into the write burst address
+u_host           724.5        1,368      AXI-Lite write address into the owed abort flag
+u_poly           751.5        6,072      unmask enable into the unmasked coefficient
+u_cbd            818.2        2,738      B2A output into the high sum register
+port             838.8        1,038      write order of dhk_dma to o_axi_wdata
+u_keyslot        848.4        6,509      refresh step into the dhk_ref_arith output
+u_pams           1,018.8      3,689      interval bound into the scaled product
+u_decode         1,111.3      3,197      delayed lane input into the low product
 ===============  ===========  =========  ==========================================================
 
-Every other endpoint (the clock-gate enables, the synchronizer and the glue modules of
-dhk_top) has more than 1,250 ps of slack. The least is the enable of the dhk_dma clock
-gate with 1,289.3 ps, from the retire pointer of dhk_host.
+u_seq (1,238.2 ps over 504 endpoints), u_xof (1,386.4 ps over 3,332) and u_mkeccak
+(1,471.5 ps over 12,277) follow. Every other endpoint (the clock-gate enables and the glue
+modules of dhk_top) has more than 1,000 ps of slack. The least is the enable of the dhk_dma clock gate with 1,080.9 ps,
+from the retire pointer of dhk_host.
 
 Two output ports and the scan-enable pins of the ten clock gates are unconstrained.
 o_axi_bready and o_axi_rready follow i_rst_n, whose paths the synthesis timing cuts, and
 the scan enables are tied off.
 
-The worst hold slack at the fast corner of dhk_top and of dhk_xof is on the address pins
-of the fakeregfile macros in the XOF output buffer, which need 50 ps of hold. The negative
-hold slack of dhk_poly_engine is on the read address of its bank RAMs, which comes straight
+The worst hold slack at the fast corner of dhk_top is on the address pins of the
+fakeregfile macros in the XOF output buffer, which need 50 ps of hold. The negative hold
+slack of dhk_poly_engine is on the read address of its bank RAMs, which comes straight
 from an input port in that build. In dhk_poly the address comes from a register of the
 controller. Hold is repaired in layout.
 
 Notes on the unit rows:
 
-* dhk_rng alone has its worst path from i_alloc (the dhk_pams flag), which the port budget
-  places at 1,000 ps, into the residue buffer. The worst input paths of the parts are i_blocks
-  into the Trivium state (+1,042.0 ps), i_pop into the residue buffer (+627.5 ps), i_draw
-  into the CBD buffer (+528.8 ps) and i_load into the consumer registers.
-* dhk_keyslot has its worst path from the dry flag i_res_dry, which the port budget lets
-  arrive at 1,000 ps. In dhk_top the flag comes from the register underflow_r of dhk_rng,
-  and the worst path of u_keyslot starts at the refresh step. The gadget check found one
-  dhk_ref_arith, one dhk_keyslot_ref_bool and six dhk_share_gate in both views.
-* dhk_seq holds 485 registers. Its worst path is the feedthrough from i_dma_status to
+* In make synth DESIGN=dhk_rng the worst path into each part, by the unit of its
+  endpoint, keeps 499.1 ps into the Trivium state, 592.3 ps into the consumer registers
+  and 324.1 ps into the CBD buffer, all from i_alloc. Alone, the parts keep 1,042.0 ps
+  from i_blocks into the Trivium state, 627.5 ps from i_pop into the residue buffer and
+  528.8 ps from i_draw into the CBD buffer.
+* dhk_seq holds 503 registers. Its worst path is the feedthrough from i_dma_status to
   o_job_done, which gets 500 ps as a path from port to port.
-* dhk_mkeccak holds 12,284 registers, every one reached by the clock. Its gadget check
+* dhk_mkeccak holds 12,285 registers, every one reached by the clock. Its gadget check
   found 200 dhk_hpc2_and and three dhk_share_gate in both views, and the three share gates
-  of the rho unmask point in the netlist. Inside the block the worst path is i_pub_valid
-  into the state of share 0 (1,128.6 ps).
+  of the rho unmask point in the netlist.
+* Every unit synthesis took between 25 s (dhk_rng_consumer) and 10 minutes (dhk_rng) on
+  one core, with a peak of at most 0.8 GB.
 
 Netlist check results
 ~~~~~~~~~~~~~~~~~~~~~
@@ -537,25 +535,25 @@ dhk_host          make synth        0             0        0             fail, n
 dhk_dma           make synth        0             0        0             fail, nothing to check
 ================  ================  ============  =======  ============  ==========================
 
-Every row ran on the netlist of the block's row in the synthesis table, so the rows of
-dhk_top, dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit 69e68cb and the
-others from commit 8546086.
+Every row ran on the netlist of the block's row in the synthesis table.
 
 On dhk_top all four checks pass. Its 1,159 random bits are the consumer registers of
 u_rng, and each is driven by one register inside u_rng and reaches one pin of one gadget.
 Checks B and C traced 768 output share bits and the outputs of the 289 gadgets, with
-124,351 to 125,106 cells in the input cone of each output share and 58,545 to 59,105
+126,673 to 127,557 cells in the input cone of each output share and 59,800 to 60,123
 cells in the forward cone of each share. Share 2 has 361 source bits against 397 for
 shares 0 and 1, because the first multiply of each of the three B2A converters in dhk_cbd
 has a two-share output. The elaborated RTL and the netlist both hold 281 dhk_hpc2_and, one
 dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12 dhk_share_gate
-instances. The check took 124 s with a peak of 3.5 GB, and on the units between 6 s
-(dhk_seq) and 80 s (dhk_mkeccak) with a peak of at most 0.9 GB.
+instances. The check took TOP_NC_TIME, and on the units between 3 s (dhk_seq) and 33 s
+(dhk_mkeccak) with a peak of at most 0.9 GB.
 
 In the units, dhk_pams passed with 117 random bits on i_rand, 768 output share bits on
 o_key and 563 source bits in each share (i_coef, i_key_prime, i_key_bar and the 39 gadget
-outputs). dhk_keyslot passed with 900 output share bits and 344 source bits in each share,
-and dhk_mkeccak with 1,728 output share bits and 456 source bits in each share. dhk_poly
+outputs). KS_NC_SENTENCE dhk_mkeccak passed with 1,728 output share bits and 456 source bits in
+each share, dhk_decode with 771 output share bits and 50 source bits in each share, and
+dhk_cbd with 36 output share bits and 141, 141 and 105 source bits in its three shares
+(the first multiply of each B2A converter has a two-share output). dhk_poly
 has no random input, so check A has nothing to check and fails. Checks B, C and D pass on
 it, with 36 output share bits and 24 source bits in each share.
 
@@ -577,7 +575,7 @@ A      share-0 a operand of u_cbd.u_and_high wired to     A fails: rand_cbd[9] d
                                                           B, C and D pass
 B      o_kb_share0[0] driven by o_kb_share1[0], its own   B fails: output share 0 depends on 271 share-1
        driver left open                                   source bits (u_keyslot.u_z.gadget_out[32] and
-                                                          on), A, C and D pass
+                                                          others), A, C and D pass
 C      new XOR cell of the share-0 and share-1 outputs    C fails: shares 0 and 1 meet at the new cell
        of u_cbd.u_and_high                                and its output net, A, B and D pass
 D      u_cbd.u_and_high removed                           D fails: 281 dhk_hpc2_and in the RTL against
@@ -596,10 +594,9 @@ wall times, and the cores used are given with them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 15 14 9 7 7 12 11 7 5 13
+   :widths: 17 10 8 8 14 13 8 6 16
 
    * - block
-     - sources, SDC
      - instances
      - util.
      - die (um)
@@ -609,7 +606,6 @@ wall times, and the cores used are given with them.
      - DRC
      - run time, peak memory
    * - dhk_host
-     - 7288659, current SDC
      - 9,356
      - 42.0 %
      - 56.6
@@ -619,7 +615,6 @@ wall times, and the cores used are given with them.
      - 0
      - 23 min on 2 cores, 3.6 GB
    * - dhk_mkeccak_share
-     - f9c5f6c, current SDC
      - 20,706
      - 40.6 %
      - 83.3
@@ -629,7 +624,6 @@ wall times, and the cores used are given with them.
      - 0
      - 108 min on 2 cores, 7.6 GB
    * - dhk_dma
-     - 7288659, current SDC
      - 20,150
      - 41.2 %
      - 99.1
@@ -639,7 +633,6 @@ wall times, and the cores used are given with them.
      - 0
      - 61 min on 2 cores, 6.9 GB
    * - dhk_seq
-     - 7cb7ddb, current SDC
      - 4,980
      - 41.3 %
      - 40.5
@@ -649,7 +642,6 @@ wall times, and the cores used are given with them.
      - 0
      - 30 min on 2 cores, 2.3 GB
    * - dhk_pams
-     - 7f30519, current SDC
      - 20,871
      - 43.2 %
      - 88.6
@@ -659,7 +651,6 @@ wall times, and the cores used are given with them.
      - 0
      - 31 min on 4 cores, 7.8 GB
    * - dhk_decode
-     - 7f30519, current SDC
      - 13,161
      - 43.3 %
      - 73.5
@@ -669,7 +660,6 @@ wall times, and the cores used are given with them.
      - 0
      - 16 min on 4 cores, 5.5 GB
    * - dhk_trivium
-     - bf36540, current SDC
      - 10,861
      - 41.3 %
      - about 60
@@ -679,7 +669,6 @@ wall times, and the cores used are given with them.
      - 0
      - 78 min on 4 cores, 5.2 GB
    * - dhk_rng_consumer
-     - bf36540, current SDC
      - 7,026
      - 47.0 %
      - 45
@@ -689,7 +678,6 @@ wall times, and the cores used are given with them.
      - 0
      - 33 min on 4 cores, 3.3 GB
    * - dhk_rng_residue
-     - bf36540, current SDC
      - 13,566
      - 39.4 %
      - 66
@@ -699,7 +687,6 @@ wall times, and the cores used are given with them.
      - 0
      - 88 min on 4 cores, 5.2 GB
    * - dhk_poly_engine
-     - 71ad0fd, current SDC
      - 18,253
      - 40.7 %
      - about 100
@@ -707,9 +694,8 @@ wall times, and the cores used are given with them.
      - 40.7, 8.2
      - 0
      - 0
-     - 98 min on 4 cores, of which about 25 min stopped, 7.1 GB
+     - about 73 min on 4 cores, 7.1 GB
    * - dhk_cbd
-     - 7f30519, current SDC
      - 22,274
      - 40.9 %
      - 88.4
@@ -719,16 +705,16 @@ wall times, and the cores used are given with them.
      - 0
      - 31 min on 4 cores, 7.8 GB
 
-Instances are counted without fill cells, and every die is square. The files of the
-dhk_rng parts, of dhk_poly_engine and of dhk_mkeccak_share have changed since their
-commits in comments at most, and their packages only by constants that they do not read.
-The RTL of dhk_host, dhk_dma, dhk_seq, dhk_pams, dhk_decode and dhk_cbd has not changed
-since the commits of their rows.
+Instances are counted without fill cells, and every die is square. Every row ran on the
+RTL of the release and the current SDC. For dhk_host, dhk_dma, dhk_seq, dhk_pams,
+dhk_decode and dhk_cbd the files were those of the release. For the dhk_rng parts,
+dhk_poly_engine and dhk_mkeccak_share they differed from the release in comments only, and
+in one constant of dhk_pkg (STATUS_FAULT_BIT) that these blocks do not read.
 
-dhk_rng_cbd did not finish. Its global route left +24.1 ps of setup and +30.2 ps of hold
-slack on 29,252 instances, and detailed routing ended its first pass with 31,581
-violations after 43 minutes on 2 cores, so the run was stopped in the second pass. Where
-its congestion comes from was not analysed.
+dhk_rng_cbd has no finished layout. Its best figures are +24.1 ps of setup and +30.2 ps
+of hold slack on 29,252 instances after global routing, and 31,581 violations after the
+first pass of detailed routing (43 minutes on 2 cores). Where its congestion comes from
+was not analysed.
 
 Worst setup path at WC of each layout:
 

@@ -21,7 +21,8 @@ module dhk_cover_top
     input logic [ 1:0] i_phase,
     input logic        i_aw_done,
     input logic [31:0] i_aw_addr,
-    input logic        i_kb_valid
+    input logic        i_kb_valid,
+    input logic        i_kb_offer       // offer inside dhk_keyslot
 );
 
   // RECORD FIELDS
@@ -131,7 +132,7 @@ module dhk_cover_top
   c_abort_k_burst : cover property (@(posedge i_clk) abort && running && memory_k && k_burst);
   c_abort_no_k_burst :
   cover property (@(posedge i_clk) abort && running && phase == PHASE_OUTPUT && memory_k && !k_burst);
-  c_abort_offer : cover property (@(posedge i_clk) abort && running && keybus_k && i_kb_valid);
+  c_abort_offer : cover property (@(posedge i_clk) abort && running && keybus_k && i_kb_offer);
   c_abort_no_offer :
   cover property (@(posedge i_clk) abort && running && phase == PHASE_OUTPUT && keybus_k && !offered);
   c_soft_reset_load : cover property (@(posedge i_clk) soft_reset && running && phase == PHASE_LOAD);
@@ -140,7 +141,7 @@ module dhk_cover_top
   c_soft_reset_k_burst : cover property (@(posedge i_clk) soft_reset && running && memory_k && k_burst);
   c_soft_reset_no_k_burst :
   cover property (@(posedge i_clk) soft_reset && running && phase == PHASE_OUTPUT && memory_k && !k_burst);
-  c_soft_reset_offer : cover property (@(posedge i_clk) soft_reset && running && keybus_k && i_kb_valid);
+  c_soft_reset_offer : cover property (@(posedge i_clk) soft_reset && running && keybus_k && i_kb_offer);
   c_soft_reset_no_offer :
   cover property (@(posedge i_clk) soft_reset && running && phase == PHASE_OUTPUT && keybus_k && !offered);
 
@@ -165,5 +166,6 @@ bind dhk_top dhk_cover_top u_cover_top (
     .i_phase          (u_seq.phase_r),
     .i_aw_done        (o_axi_awvalid && i_axi_awready),
     .i_aw_addr        (o_axi_awaddr),
-    .i_kb_valid       (o_kb_valid)
+    .i_kb_valid       (o_kb_valid),
+    .i_kb_offer       (ks_kb_valid)
 );
