@@ -426,7 +426,8 @@ dhk_poly_engine     17,250   3,943       442.5        -17.8       i_ctl into but
 dhk_mkeccak         86,765   12,231      1,015.6      30.2        i_cmd into the round constant
 dhk_mkeccak_share   20,515   2,646       1,012.5      30.6        i_absorb_lane into the state
                                                                   register
-dhk_keyslot         KS_CELLS KS_AREA     KS_WNS       KS_HOLD     KS_PATH
+dhk_keyslot         32,937   14,175      113.9        -0.6        i_res_dry into the dhk_ref_arith
+                                                                  output of the secret refresh
 dhk_dma             18,933   3,740       224.6        1.5         i_comp_req_valid to
                                                                   o_comp_req_ready (feedthrough)
 dhk_rng             93,066   11,144      -55.1        30.2        i_alloc through the chunk
@@ -441,7 +442,7 @@ dhk_host            8,731    1,194       422.8        27.3        i_seq_dma_en t
                                                                   (feedthrough)
 dhk_seq             4,739    594         108.5        24.2        i_dma_status to o_job_done
                                                                   (feedthrough)
-dhk_xof             XOF_CELLS XOF_AREA   XOF_WNS      XOF_HOLD    XOF_PATH
+dhk_xof             26,226   4,141       1,055.8      1.8         i_cmd into the ek block register
 dhk_cbd             21,880   2,984       318.7        30.2        i_res_underflow into the refresh
                                                                   of the second B2A multiply
 dhk_pams            18,375   2,997       575.9        30.2        i_code into the interval bound
@@ -496,10 +497,15 @@ The worst hold slack at the fast corner of dhk_top is on the address pins of the
 fakeregfile macros in the XOF output buffer, which need 50 ps of hold. The negative hold
 slack of dhk_poly_engine is on the read address of its bank RAMs, which comes straight
 from an input port in that build. In dhk_poly the address comes from a register of the
-controller. Hold is repaired in layout.
+controller. The -0.6 ps of dhk_keyslot is on the write-data pins of its public RAM macro
+(fakeram7_2048x39), which need 50 ps of hold. Hold is repaired in layout.
 
 Notes on the unit rows:
 
+* dhk_keyslot has its worst path from the dry flag i_res_dry, which the port budget lets
+  arrive at 1,000 ps. In dhk_top the flag comes from the register underflow_r of dhk_rng,
+  and the worst path of u_keyslot starts at the refresh step. The gadget check found one
+  dhk_ref_arith, one dhk_keyslot_ref_bool and six dhk_share_gate in both views.
 * In make synth DESIGN=dhk_rng the worst path into each part, by the unit of its
   endpoint, keeps 499.1 ps into the Trivium state, 592.3 ps into the consumer registers
   and 324.1 ps into the CBD buffer, all from i_alloc. Alone, the parts keep 1,042.0 ps
@@ -545,12 +551,13 @@ cells in the forward cone of each share. Share 2 has 361 source bits against 397
 shares 0 and 1, because the first multiply of each of the three B2A converters in dhk_cbd
 has a two-share output. The elaborated RTL and the netlist both hold 281 dhk_hpc2_and, one
 dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12 dhk_share_gate
-instances. The check took TOP_NC_TIME, and on the units between 3 s (dhk_seq) and 33 s
+instances. The check took 105 s with a peak of 3.6 GB, and on the units between 3 s (dhk_seq) and 33 s
 (dhk_mkeccak) with a peak of at most 0.9 GB.
 
 In the units, dhk_pams passed with 117 random bits on i_rand, 768 output share bits on
 o_key and 563 source bits in each share (i_coef, i_key_prime, i_key_bar and the 39 gadget
-outputs). KS_NC_SENTENCE dhk_mkeccak passed with 1,728 output share bits and 456 source bits in
+outputs). dhk_keyslot passed with 100 random bits, 900 output share bits and 344 source bits in
+each share. dhk_mkeccak passed with 1,728 output share bits and 456 source bits in
 each share, dhk_decode with 771 output share bits and 50 source bits in each share, and
 dhk_cbd with 36 output share bits and 141, 141 and 105 source bits in its three shares
 (the first multiply of each B2A converter has a two-share output). dhk_poly
@@ -742,62 +749,64 @@ cells.
 Gate-level reset results
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-make gate-reset DESIGN=<block>. Known bits are known in all nine sampled cycles. Held
-bits are data bits that were unknown while their valid was low.
+make gate-reset DESIGN=<block>, on the netlist of the block's row in the synthesis table.
+Known bits are known in all nine sampled cycles. Held bits are data bits that were unknown
+while their valid was low.
 
-================  ============  ================================  ==========================
-Block             Netlist       Output bits known                 Result
-================  ============  ================================  ==========================
-dhk_seq           1_2_yosys.v   205 of 205 (31 outputs)           pass
-dhk_host          1_2_yosys.v   255 of 398 (22 outputs), 143      pass
-                                held
-dhk_dma           1_2_yosys.v   151 of 612 (36 outputs), 461      pass
-                                held
-dhk_rng           1_2_yosys.v   2,704 of 2,704 (16 outputs)       pass
-dhk_xof           1_2_yosys.v   5 of 273 (7 outputs), 268 held    pass
-dhk_mkeccak       1_2_yosys.v   262 of 1,990 (10 outputs), 1,728  pass
-                                held
-dhk_cbd           1_2_yosys.v   3 of 39 (4 outputs), 36 held      pass
-dhk_poly          1_2_yosys.v   51 of 51 (5 outputs)              pass
-dhk_decode        1_2_yosys.v   773 of 773 (4 outputs)            pass
-dhk_pams          1_2_yosys.v   769 of 769 (2 outputs)            pass
-dhk_keyslot       1_2_yosys.v   1,244 of 1,244 (24 outputs)       pass
-dhk_top           1_2_yosys.v   961 of 1,090 (37 outputs), 129    pass
-                                held
-================  ============  ================================  ==========================
+================  ================================  ==========================
+Block             Output bits known                 Result
+================  ================================  ==========================
+dhk_seq           207 of 207 (33 outputs)           pass
+dhk_host          256 of 399 (23 outputs), 143      pass
+                  held
+dhk_dma           228 of 613 (37 outputs), 385      pass
+                  held
+dhk_rng           2,705 of 2,705 (17 outputs)       pass
+dhk_xof           6 of 274 (8 outputs), 268 held    pass
+dhk_mkeccak       263 of 1,991 (11 outputs), 1,728  pass
+                  held
+dhk_cbd           4 of 40 (5 outputs), 36 held      pass
+dhk_poly          52 of 52 (6 outputs)              pass
+dhk_decode        775 of 775 (6 outputs)            pass
+dhk_pams          771 of 771 (4 outputs)            pass
+dhk_keyslot       1,245 of 1,245 (25 outputs)       pass
+dhk_top           961 of 1,090 (37 outputs), 129    pass
+                  held
+================  ================================  ==========================
 
-Every row ran on the netlist of the block's row in the synthesis table, so the rows of
-dhk_top, dhk_keyslot, dhk_seq and dhk_xof are from the sources of commit 69e68cb and the
-others from commit 8546086. In every block, every valid is known from the last reset cycle
-on, and so is every other output outside the pair table. The unit runs took between 4 s
-(dhk_seq) and 45 s (dhk_mkeccak) with a peak of at most 1.0 GB, and the dhk_top run 77 s
-with a peak of 4.1 GB.
+In every block, every valid is known from the last reset cycle on, and so is every other
+output outside the pair table. The unit runs took between 3 s (dhk_seq) and 21 s
+(dhk_mkeccak) with a peak of at most 1.0 GB, and the dhk_top run 77 s with a peak of
+4.1 GB.
 
 * The held bits of dhk_host are o_job (121 bits) and the tag, slot and opcode fields of
   o_comp_req_data (22 bits), which are read from the job queue entries (queue_job_r). The
   entries have no reset, but o_job_valid and o_comp_req_valid are low.
+* The held bits of dhk_dma are o_desc (256 bits) under o_desc_valid, and o_axi_wdata and
+  o_axi_wlast (129 bits) under o_axi_wvalid.
 * The held bits of dhk_mkeccak are o_key_low and o_key_high (768 bits each), which are
   read straight from the Keccak state, and o_lane (192 bits). The state has no reset. Its
   consumers in dhk_top take both keys in the o_done cycle only (dhk_top_key_take and
   dhk_top_key_select), so the pair table names o_done as their valid, and o_done is known
   low from the last reset cycle on.
+* The held bits of dhk_xof are o_coef (12 bits) under o_coef_valid and o_hash (256 bits)
+  under o_hash_valid.
+* The held bits of dhk_cbd are o_coef (36 bits) under o_coef_valid.
 * The held bits of dhk_top are o_axi_wdata (128 bits) and o_axi_wlast, both unknown in all
   nine cycles while o_axi_wvalid was low.
 
 Gate-level top test results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-make gate-top on the netlist of the dhk_top row of the synthesis table (commit 69e68cb):
+make gate-top on the netlist of the dhk_top row of the synthesis table:
 
 =======================  ========================================================================
 Figure                   Result
 =======================  ========================================================================
-Generic cells            946,641 (450,438 AND, 237,451 OR, 209,781 NOT, 48,915 flops) besides the
-                         ten clock gates and the 46 macros
-Flatten (Yosys)          196 s, 5.0 GB
-Build (Verilator, C++)   809 s, 5.0 GB (69 s elaboration, 339 s conversion, 371 s C++ compile)
-Run of top_gate          6.0 s, 27 MB
-Whole target             17 minutes, peak 5.0 GB
+Generic cells            963,364, flops included, besides the ten clock gates and the 46 macros
+Flatten (Yosys)          140 s, 4.9 GB
+Build (Verilator, C++)   439 s, 5.1 GB (55 s elaboration, 254 s conversion)
+Run of top_gate          8.4 s, 27 MB
 Checks                   694, all passed
 K against the model      equal
 Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the interrupt

@@ -1487,46 +1487,9 @@ Results
 ~~~~~~~
 
 The totals of ``make test`` on the fixed seeds (tests passed, line and branch
-coverage of ``rtl/``, cover properties hit) and of ``make mutants`` are given
-in the measured results of the README. The cases of each top-level test that
-pass under ``make test``:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20
-
-   * - top-level test
-     - cases passed
-   * - ``top_faults``
-     - 134 of 134
-   * - ``top_stops``
-     - 128 of 128
-   * - ``top_import_errors``
-     - 39 of 39
-   * - ``top_spec``
-     - 38 of 38
-   * - ``top_meet``
-     - 36 of 36
-   * - ``top_reset``
-     - 23 of 23
-   * - ``top_entropy_errors``
-     - 20 of 20
-   * - ``top_spec_b``
-     - 24 of 24
-   * - ``top_stop_edges``
-     - 17 of 17
-   * - ``top_scrub``
-     - 71 of 71
-   * - ``top_kstop``
-     - 1,456 of 1,456
-   * - ``top_stop_bound``
-     - 14 of 14
-   * - ``top_unit_faults``
-     - 8 of 8
-   * - ``top_share_pairs``
-     - 54 of 54 chi-square tests
-   * - ``top_random``, ``top_random_b``
-     - 39 and 35 batches
+coverage of ``rtl/``, cover properties hit), the cases passed by each
+top-level test and the results of ``make mutants`` and ``make soak`` are given
+in the measured results of the README.
 
 Measurements
 ------------

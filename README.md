@@ -57,9 +57,9 @@ cycle count.
   `dhk_rng` before a completed reseed, or a unit still busy after its
   scheduled window stops the job with no output and puts the engine in FATAL
   with STATUS.FAULT set. A soft reset returns every unit to idle.
-- No K burst starts after an abort, a soft reset or FATAL has taken effect,
-  and no s-hat or z byte stays in an engine buffer outside the keyslots once a
-  stopped job has ended.
+- No K burst starts and no key-bus offer rises after an abort, a soft reset
+  or FATAL has taken effect, and no s-hat or z byte stays in an engine buffer
+  outside the keyslots once a stopped job has ended.
 - AXI4-Lite registers, AXI4 128-bit manager with eight reads in flight.
 
 The register map, formats and behaviour at the ports are in
