@@ -263,7 +263,9 @@ three 256-bit Boolean shares of K and the job tag in one beat. K is
   the next cycle without a transfer and the job ends with KEYBUS_TIMEOUT.
   Valid also falls without a transfer on abort, soft reset, FATAL and
   ``i_rst_n``, and never otherwise. A consumer must discard an offer that is
-  withdrawn.
+  withdrawn. After an abort, a soft reset or FATAL has taken effect in cycle
+  T (`Output commit`_), no offer rises, and an offer that is up in T and not
+  taken in T falls in T + 1 with its shares and tag.
 * KEYBUS_TIMEOUT is sampled when the offer starts. K is cleared inside the
   engine once the offer ends, whether it was taken or not.
 

@@ -25,34 +25,28 @@ Failing cases and proofs
 Targets and measurements
 ------------------------
 
-* make pnr passes on the current sources and SDC for ``dhk_host``,
+* make pnr passes on the release sources and SDC for ``dhk_host``,
   ``dhk_dma``, ``dhk_seq``, ``dhk_pams``, ``dhk_decode``, ``dhk_cbd``,
   ``dhk_mkeccak_share``, ``dhk_poly_engine``, ``dhk_trivium``,
-  ``dhk_rng_consumer`` and ``dhk_rng_residue``. ``dhk_xof`` and
-  ``dhk_keyslot`` have no finished layout on the current sources.
-  ``dhk_rng_cbd`` is listed as a miss after two attempts that did not
-  finish. Its best figures are +24.1 ps of setup and +30.2 ps of hold slack
-  after global routing and 31,581 router violations after the first pass of
-  detailed routing, where the run was stopped. Where the congestion comes
-  from was not analysed. No other block has failed two attempts on the
-  current SDC. ``dhk_rng`` (93,427 cells) and ``dhk_mkeccak`` (87,013 cells)
-  are past 40,000 cells. ``dhk_mkeccak`` is laid out by one share domain
+  ``dhk_rng_consumer`` and ``dhk_rng_residue``XOF_PASS_LIST. ``dhk_rng_cbd`` is
+  listed as a miss after two attempts that did not finish. Its best figures
+  are +24.1 ps of setup and +30.2 ps of hold slack after global routing and
+  31,581 router violations after the first pass of detailed routing. Where the
+  congestion comes from was not analysed. KS_LAYOUT_SENTENCE
+  ``dhk_rng`` (93,066 cells) and ``dhk_mkeccak`` (86,765 cells) are past
+  40,000 cells. ``dhk_mkeccak`` is laid out by one share domain
   (``dhk_mkeccak_share``) and ``dhk_rng`` by four parts of its own RTL. About
   24,000 cells of ``dhk_rng`` glue lie outside the parts and are timed by
   synthesis only, and the glue of ``rtl/top`` is timed by the synthesis of
   ``dhk_top`` only. The physical notes give every figure.
+* make synth DESIGN=dhk_rng misses setup by 55.1 ps (694 endpoints of the
+  residue buffer) on the path from ``i_alloc``, which the port budget places
+  at 1,000 ps, through the allocation flags and the chunk steering. Inside
+  ``dhk_top``, where ``i_alloc`` comes from ``dhk_seq``, the unit keeps at
+  least 529.2 ps, so the engine meets 400 MHz before placement. The glue that
+  carries this path is not laid out on its own.
 * make gate-top runs the netlist without delays and runs ``top_gate`` only. It
   was not run on a routed netlist.
-* make synth, make netlist-check and make gate-reset of ``dhk_top``,
-  ``dhk_keyslot``, ``dhk_seq`` and ``dhk_xof``, and make gate-top, ran on the
-  sources of commit 69e68cb. ``dhk_rng`` and its parts ran after the keystream
-  steering, and the other units on commit 8546086. The review fixes merged
-  after commit 69e68cb (``dhk_host``, ``dhk_dma``, ``dhk_seq``,
-  ``dhk_keyslot``, ``dhk_rng`` and the word split of ``dhk_top``) and the
-  internal-fault stop, which touches every unit, are in none of these
-  netlists. The random soak over ``dv/tests/cases/soak_seeds.txt`` was not run
-  on the current sources. The synthesis figures of the layout parts
-  ``dhk_poly_engine`` and ``dhk_mkeccak_share`` are from older sources.
 * The claim that every handshake is independent of keys and ciphertexts is a
   composition on paper (formal notes) of the unit miters and ``seq_miter``, not
   a proof of ``dhk_top``. It assumes that both engines reach the same H(ek),
