@@ -711,10 +711,19 @@ wall times, and the cores used are given with them.
      - 0
      - 0
      - 31 min on 4 cores, 7.8 GB
+   * - dhk_xof (fails hold at BC)
+     - 26,279
+     - 41 %
+     - about 104
+     - 593.8, 1,011.3
+     - 30.7, -7.7
+     - 0
+     - 0
+     - 125 min on 3 cores, 9.3 GB
 
 Instances are counted without fill cells, and every die is square. Every row ran on the
 RTL of the release and the current SDC. For dhk_host, dhk_dma, dhk_seq, dhk_pams,
-dhk_decode and dhk_cbd the files were those of the release. For the dhk_rng parts,
+dhk_decode, dhk_cbd and dhk_xof the files were those of the release. For the dhk_rng parts,
 dhk_poly_engine and dhk_mkeccak_share they differed from the release in comments only, and
 in one constant of dhk_pkg (STATUS_FAULT_BIT) that these blocks do not read.
 
@@ -722,6 +731,19 @@ dhk_rng_cbd has no finished layout. Its best figures are +24.1 ps of setup and +
 of hold slack on 29,252 instances after global routing, and 31,581 violations after the
 first pass of detailed routing (43 minutes on 2 cores). Where its congestion comes from
 was not analysed.
+
+dhk_xof routes clean and meets setup at both corners, but misses hold at the fast corner
+by 7.7 ps (TNS -108.1 ps, 24 endpoints). The worst path runs from the write-address
+register wr_addr_r into waddr_in of a fakeregfile_64x64 macro of the output buffer, which
+needs 50 ps of hold. Clock tree synthesis and the repair after global routing saw no hold
+violation there, so no hold buffer was placed, and the miss appears only with the
+parasitics of the detailed route. Detailed routing took 94 of the 125 minutes (8,706,
+1,554, 1,165, 34, 1 and 0 violations after its passes).
+
+dhk_keyslot has no finished layout. After global routing it had 37,463 instances (19
+macros) at 41.2 % utilization, +5.6 ps of setup slack and -1.4 ps of hold slack (three
+endpoints) at the corners that global routing checks, with 420 hold buffers placed.
+Detailed routing needs more than 12.9 GB on 3 cores.
 
 Worst setup path at WC of each layout:
 
@@ -739,6 +761,7 @@ dhk_rng_consumer   i_load into the dhk_pams register
 dhk_rng_residue    i_pop through the dry test to o_underflow (feedthrough)
 dhk_poly_engine    i_ctl into the pre-stage register of a butterfly (u_bf0.pre_a_r)
 dhk_cbd            i_res_underflow into the refresh of the second B2A multiply
+dhk_xof            i_cmd into the ek block register
 =================  ==========================================================================
 
 On the current SDC only dhk_poly_engine needed hold buffers in clock tree synthesis (45).
@@ -815,10 +838,10 @@ Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the 
 Not run
 -------
 
-* A finished layout on the current sources of dhk_rng_cbd, dhk_xof and dhk_keyslot.
-* make synth of dhk_poly_engine and dhk_mkeccak_share on commit 8546086 or later.
+* A finished layout of dhk_rng_cbd and dhk_keyslot, and a layout of dhk_xof that meets
+  hold at the fast corner.
 * make gate-reset of the routed netlist of any block.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
   netlist.
-* top_gate built alone against the RTL model of the current sources (main.cpp and
-  top_gate.cpp linked without the other tests).
+* top_gate built alone against the RTL model (main.cpp and top_gate.cpp linked without the
+  other tests).
