@@ -118,29 +118,28 @@ Build outputs go to `build/`, or to the folder given by `BUILD=`.
 ## Release 1.0
 
 Release 1.0 is not yet met. Every feature of the requirements is built and
-runs in the top-level tests, and no listed case shows data corruption, a hang
-or a masking fault, but a release also passes `make pnr` on every block, and
-the synthesis, netlist and gate-level figures must come from the release
-sources. On the current sources `make pnr` passes for `dhk_host`, `dhk_dma`,
-`dhk_seq`, `dhk_pams`, `dhk_decode`, `dhk_cbd`, `dhk_mkeccak_share` (one
-share domain of `dhk_mkeccak`), `dhk_poly_engine` (one share engine of
-`dhk_poly`) and three of the four parts of `dhk_rng` (`dhk_trivium`,
-`dhk_rng_consumer`, `dhk_rng_residue`). `dhk_xof` and `dhk_keyslot` have no
-finished layout on the current sources, and `dhk_rng_cbd` is listed as a miss
-after two unfinished attempts (see the known issues).
+runs in the top-level tests, no listed case shows data corruption, a hang or a
+masking fault, and the tests, proofs, mutants, soak, synthesis, netlist and
+gate-level runs pass on the release candidate, commit 085efea. Layout is what
+is missing. `make pnr` passes for eleven blocks, but `dhk_xof` misses hold at
+the fast corner by 7.7 ps, `dhk_keyslot` has no finished layout, and
+`dhk_rng_cbd` (a part of `dhk_rng`) is listed as a miss after two unfinished
+attempts. `dhk_rng` synthesized alone also misses its port budget by 55.1 ps,
+although the whole engine meets 400 MHz (see the known issues).
 
 ## Measured results
 
-Each figure names the make target whose run produced it. The test, coverage,
-proof and mutant figures come from `.ci/run` on commit 2ccc173 (the commits
-after it change `README.md` and `doc/` only), with the memory model at 100 cycles of latency and the
-fixed seeds of `dv/tests/cases/seeds.txt`. The layout figures name their
-sources in the physical notes. The figures of `make synth`, `make
-netlist-check`, `make gate-reset` and `make gate-top` were not measured on
-these sources. They come from commit 69e68cb (`dhk_top`, `dhk_keyslot`,
-`dhk_seq`, `dhk_xof`, and `make gate-top`) and commit 8546086 (the other
-units), and none of those netlists holds the review fixes since then or the
-internal-fault stop.
+Every figure below was measured on the sources of commit 085efea, the release
+candidate (the commits after it change `README.md` and `doc/` only), and names
+the make target that produced it. The test, coverage, proof and mutant figures
+come from `.ci/run` on a clean clone, with the memory model at 100 cycles of
+latency and the fixed seeds of `dv/tests/cases/seeds.txt`. The figures of
+`make synth`, `make netlist-check`, `make gate-reset` and `make gate-top` come
+from runs whose files of each block, and whose `syn/`, equal those of the
+release candidate. The layouts ran on the same files, except those of the
+`dhk_rng` parts, `dhk_poly_engine` and `dhk_mkeccak_share`, which differed
+only in comments and in one package constant that these blocks do not read.
+The physical notes give every figure.
 
 | figure | target | result | measured by |
 |---|---|---|---|
@@ -158,50 +157,55 @@ internal-fault stop.
 | gadget instances under the fresh-draw rule (no operand change under a held draw, no nonzero b operand under gated fresh bits) in every top-level test | all | 281 of 281 HPC2 AND, 6 of 6 arithmetic multiply, 1 of 1 arithmetic refresh, 1 of 1 Boolean refresh; fires in no case outside the forced lost-beat windows of `top_unit_faults` | `make test` (every top-level test) |
 | single-share chi-square (s-hat after refresh, m', CBD outputs, K shares) | below threshold at 0.001 overall | pass | `make test` (`top_shares`) |
 | joint chi-square of every pair of shares (s-hat after refresh, m', CBD outputs, K shares) for two fixed secrets, and the two secrets against each other | below threshold at 0.001 overall | pass, 54 of 54 tests | `make test` (`top_share_pairs`) |
-| fault matrix, resets, entropy and XOF errors, stops across every job, requests that meet on one resource, and the random job mix | pass | pass: `top_faults` 134 of 134, `top_stops` 128 of 128, `top_meet` 36 of 36, `top_stop_edges` 17 of 17, `top_reset` 23 of 23, `top_entropy_errors` 20 of 20, `top_import_errors` 39 of 39, `top_replay`, 39 batches of `top_random` and 35 of `top_random_b` | `make test` (`top_faults`, `top_stops`, `top_meet`, `top_stop_edges`, `top_reset`, `top_entropy_errors`, `top_import_errors`, `top_replay`, `top_random`, `top_random_b`) |
-| abort and soft reset swept over every cycle from 12 before the first AWVALID of the K burst to that of the record, DECAPS and ENCAPS at every set: K whole exactly when its AWVALID came by the stop, records, IRQ_STATUS, slots | pass | pass, 1,428 points (36 failed before the stop path to `dhk_dma`) | `make test` (`top_kstop`) |
-| abort and soft reset swept over every cycle from 16 before the key-bus offer to the offer, DECAPS and ENCAPS at every set: no offer after the stop, the transfer in the cycle of the stop, records, IRQ_STATUS, slots, next DECAPS | pass | 194 of 218 cases; the 24 at O-2 and O-1 fail, because the offer still rises and K is taken (listed) | `make test` (`top_kbstop`) |
-| internal faults: a lost CBD lane beat, a lost store beat, lost lane beats under the last CBD run of DECAPS, ENCAPS and KEYGEN, draws before a completed reseed; FATAL with STATUS.FAULT, no record or output, recovery by soft reset | pass | pass, 7 of 7 cases | `make test` (`top_unit_faults`) |
-| write bursts with WREADY held high, KEYGEN and ENCAPS at 1024 | one beat a cycle | one beat a cycle in every burst (12 of 17 bursts had gaps before) | `make test` (`top_unit_faults:write_rate`, `dma`) |
+| fault matrix, resets, entropy and XOF errors, stops across every job, requests that meet on one resource | pass | pass: `top_faults` 134 of 134, `top_stops` 128 of 128, `top_meet` 36 of 36, `top_stop_edges` 17 of 17, `top_reset` 23 of 23, `top_entropy_errors` 20 of 20, `top_import_errors` 39 of 39, `top_replay` | `make test` (`top_faults`, `top_stops`, `top_meet`, `top_stop_edges`, `top_reset`, `top_entropy_errors`, `top_import_errors`, `top_replay`) |
+| random job mix with interrupt service and KEYBUS_LOCK under traffic | pass | pass: 39 batches of `top_random` and 35 of `top_random_b` | `make test` (`top_random`, `top_random_b`) |
+| random job mix on the 79 seeds of `dv/tests/cases/soak_seeds.txt` | pass | pass, 79 of 79 (40 seeds of `top_random`, 39 of `top_random_b`), 38 minutes with `SOAK_JOBS=4` | `make soak` |
+| abort and soft reset in every cycle from 12 before the first AWVALID of the K burst to that of the record, DECAPS and ENCAPS at every set: K whole exactly when its AWVALID came by the stop, records, IRQ_STATUS, slots | pass | pass, 1,456 cases | `make test` (`top_kstop`) |
+| abort and soft reset in every cycle from 16 before the key-bus offer to the offer, DECAPS and ENCAPS at every set: no offer after the stop, the transfer in the cycle of the stop, records, IRQ_STATUS, slots | pass | pass, 218 cases | `make test` (`top_kbstop`) |
+| internal fault in every cycle from 12 before the first AWVALID of the K burst to that of the record, DECAPS and ENCAPS at every set: FATAL with STATUS.FAULT, K whole exactly when its AWVALID came by the fault, recovery by soft reset | pass | pass, 729 cases | `make test` (`top_kfault`) |
+| internal faults in the compute phase: a lost CBD lane beat, a lost store beat, lost lane beats under the last CBD run of DECAPS, ENCAPS and KEYGEN, draws before a completed reseed; no record or output, recovery by soft reset; write bursts at one beat a cycle | pass | pass, 8 of 8 cases | `make test` (`top_unit_faults`) |
 | abort in the first cycle of the longest stretch without a stopping point, every program at every set, cycles to the ABORTED record | within the bound of the interface specification | within it at every program | `make test` (`top_stop_bound`) |
 | statements of the interface specification checked from the ports alone (register access rules, EXOKAY and single-beat errors, unused descriptor fields, buffers and rings at the top of memory, FATAL and soft-reset registers, interrupt timing) | pass | pass: `top_spec` 38 of 38 | `make test` (`top_spec`) |
-| further statements of the interface specification checked from the ports alone (register field widths, geometry in use, split writes, unused fields, port order of queued jobs, EK_MODULUS input reads, entropy errors and a slow source, register timing of DESC_HEAD and records, latency per program, soft reset and `i_rst_n` out of FATAL) | pass | pass: `top_spec_b` 18 of 18 | `make test` (`top_spec_b`) |
-| no s-hat or z word of an IMPORT in any register or RAM outside `dhk_keyslot` after the job, a ZEROIZE, a soft reset, and IMPORTs stopped by a read error, HASH_MISMATCH, an abort, a soft reset, FATAL or `i_rst_n` in the load and stream of both secret parts at every set | none found | none found, `top_scrub` 71 of 71 (48 failed before the buffer wipe) | `make test` (`top_scrub`) |
-| random job mix on the 79 seeds of `dv/tests/cases/soak_seeds.txt` | pass | not run on these sources | `make soak` |
+| further statements of the interface specification checked from the ports alone (register field widths, geometry in use, split writes, unused fields, port order of queued jobs, EK_MODULUS input reads, entropy errors and a slow source, register timing, latency per program, stops that meet stops, CTRL at the end of the sweep, interrupt clears around a record) | pass | pass: `top_spec_b` 24 of 24 | `make test` (`top_spec_b`) |
+| rings of 32, 64 and 128 entries through several wraps, buffers that overlap in one job and across queued jobs, buffers at and past the top of memory at every set | pass | pass: `top_placement` 9 of 9 | `make test` (`top_placement`) |
+| no s-hat or z word of an IMPORT in any register or RAM outside `dhk_keyslot` after the job, a ZEROIZE, a soft reset, and IMPORTs stopped by a read error, HASH_MISMATCH, an abort, a soft reset, FATAL or `i_rst_n` in the load and stream of both secret parts at every set | none found | none found, `top_scrub` 71 of 71 | `make test` (`top_scrub`) |
 | lane gadgets and fresh bits a coefficient | at most 40 and 120 | 39 and 117 (decoder 38 and 114) | `make test` (`lane`, `pams`, `decode`) |
 | masked Keccak-f, cycles and fresh bits a permutation | | 264 and 115,200 | `make test` (`mkeccak`) |
 | NTT, inverse NTT and product, cycles | | 460, 460 and 273 | `make test` (`poly_engine`) |
-| tests | all pass or listed | 2,341 passed, 0 failed, none listed | `make test` |
-| line and branch coverage of `rtl/` | 90% | 99.9% of lines (1,815 of 1,817), 99.8% of branches (1,206 of 1,208) | `make test` |
-| test-plan cover points hit | all | 111 of 113 in the last full run; `c_abort_no_offer` and `c_soft_reset_no_offer`, not hit there, are hit 51 times each by `top_kbstop` | `make test` |
+| tests | all pass or listed | 3,303 passed, 0 failed, none listed | `make test` |
+| line and branch coverage of `rtl/` | 90% | 99.9% of lines (1,815 of 1,817), 99.8% of branches (1,214 of 1,216) | `make test` |
+| test-plan cover points hit | all | 113 of 113 | `make test` |
 | lane and message decoding proofs | proved | proved in composed parts (`lane` tasks `compare`, `stages`, `decode`; lemmas `lane_error`, `lane_window`, `lane_interval`); the single end-to-end property is undecided in 900 s and kept in `dv/formal/long` | `make formal` |
 | sequencer miter | | proved unbounded by k-induction | `make formal` (`seq_miter`) |
 | unit miters of `dhk_dma`, `dhk_keyslot`, `dhk_poly`, `dhk_xof`, `dhk_rng` (two copies, shared port timing, free data in each, every valid, ready, done, busy, fault and error output equal) | | proved unbounded by k-induction at depth 4 | `make formal` (`*_miter`) |
 | unit miters of `dhk_cbd`, `dhk_mkeccak`, `dhk_decode`, `dhk_pams` | | proved unbounded by k-induction at depth 2 | `make formal` (`*_miter`) |
+| buffer wipe of `dhk_dma`: every word of s-hat, H(ek) and z loaded from memory zeroed by the wipe | proved | proved unbounded by k-induction at depth 3 | `make formal` (`dma_axi` task `wipe`) |
 | engine handshakes independent of keys and ciphertexts | | composition of the unit miters and `seq_miter` through the top-level wiring, argued in the formal notes, not machine-checked; rests on named assumptions | `doc/formal.rst` |
 | engine miter, two `dhk_top` copies with their own keys, ciphertexts, entropy and RAM contents | | bounded to depth 8 (the reset cycle and three cycles after it), pass; inside the reset sweep, so no job falls in the bound | `make formal` (`top_miter`) |
 | `dhk_host` abort: every descriptor taken before an abort completes as ABORTED | proved | proved unbounded by k-induction at depth 4 | `make formal` (`host_abort` task `wrap`) |
-| all proofs of `make formal` | proved | 33 of 33 proved (every task and lemma) | `make formal` |
-| mutants of 30 drawn | at most 2 waived | 27 killed (M24 proved equivalent by eqy), 2 waived as equivalent (M17, M18), 0 survived, 0 unusable; deliberate test bugs 8 of 8 caught | `make mutants` (in `.ci/run`) |
-| `.ci/run` on eight cores | 30 minutes | 11 minutes 21 s on a clean clone with an empty HOME, with two layouts running on the machine; the mutant stage took 1,228 CPU-s and the top-level test runs 944 CPU-s | `.ci/run` |
-| setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +538.7 ps; `dhk_rng` alone +112.9 ps | `make synth DESIGN=<block>` |
-| hold slack at the fast corner, before placement | | `dhk_top` +1.6 ps | `make synth DESIGN=dhk_top` |
-| whole engine, cells, area and macros | | 389,212 cells, 69,194 µm², 46 macros | `make synth DESIGN=dhk_top` |
+| all proofs of `make formal` | proved | 34 of 34 proved (every task and lemma) | `make formal` |
+| mutants of 30 drawn | at most 2 waived | 27 killed (M24 proved equivalent by eqy), 2 waived as equivalent (M17, M18), 0 survived, 0 unusable; deliberate test bugs 8 of 8 caught | `make mutants` |
+| `.ci/run` on eight cores | 30 minutes | 13 minutes 52 s on a clean clone with an empty HOME, with two layouts and `make soak` running on the machine; the mutant stage took 1,355 CPU-s and the top-level test runs 1,175 CPU-s | `.ci/run` (`make ci`) |
+| setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +529.2 ps; every unit and part alone positive except `dhk_rng`, -55.1 ps under its port budget (listed) | `make synth DESIGN=<block>` |
+| hold slack at the fast corner, before placement | | `dhk_top` +1.8 ps | `make synth DESIGN=dhk_top` |
+| whole engine, cells, area and macros | | 395,540 cells, 69,707 µm², 46 macros | `make synth DESIGN=dhk_top` |
 | gadget instances kept through synthesis | equal to the RTL | equal (281 HPC2 AND, 1 arithmetic refresh, 6 arithmetic multiply, 1 Boolean refresh, 12 share gates) | `make synth DESIGN=dhk_top` |
-| netlist query on `dhk_top`: random-bit fan-out (A), output-share cones (B), share cones of every cell (C), gadget count (D) | pass | pass (1,159 random bits, 289 gadgets, 9 unmask gates) | `make netlist-check DESIGN=dhk_top` |
+| netlist query on `dhk_top`: random-bit fan-out (A), output-share cones (B), share cones of every cell (C), gadget count (D) | pass | pass (1,159 random bits, 289 gadgets, 9 unmask gates); each check fails on a netlist copy with a fault aimed at it | `make netlist-check DESIGN=dhk_top` |
 | netlist query per unit | pass | pass on `dhk_keyslot`, `dhk_cbd`, `dhk_mkeccak`, `dhk_decode`, `dhk_pams`; `dhk_poly` passes B to D; `dhk_rng`, `dhk_xof`, `dhk_seq`, `dhk_host` and `dhk_dma` have nothing to check (listed) | `make netlist-check` |
 | layout of `dhk_host`: unrouted nets, router DRC, setup and hold WNS at WC and BC | routed, no DRC, no negative slack | 0, 0, setup +262.1 and +377.0 ps, hold +53.7 and +37.5 ps | `make pnr DESIGN=dhk_host` |
 | layout of `dhk_dma`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +115.2 and +309.1 ps, hold +58.9 and +38.1 ps | `make pnr DESIGN=dhk_dma` |
 | layout of `dhk_seq`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +53.3 and +295.7 ps, hold +16.6 and +13.1 ps | `make pnr DESIGN=dhk_seq` |
 | layout of `dhk_mkeccak_share` (one of the three share domains of `dhk_mkeccak`), the same figures | routed, no DRC, no negative slack | 0, 0, setup +332.7 and +855.6 ps, hold +96.5 and +38.6 ps | `make pnr DESIGN=dhk_mkeccak_share FILELIST=dhk_mkeccak` |
 | layout of `dhk_trivium`, `dhk_rng_consumer` and `dhk_rng_residue` (parts of `dhk_rng`), the same figures | routed, no DRC, no negative slack | 0, 0 each; setup +165.4 and +891.6, +667.3 and +1,118.3, +77.7 and +287.0 ps; hold +45.3 and +32.8, +82.6 and +47.1, +43.7 and +32.9 ps | `make pnr DESIGN=<part> FILELIST=dhk_rng` |
+| layout of `dhk_rng_cbd` (the fourth part of `dhk_rng`) | routed, no DRC, no negative slack | not met: no finished layout after two attempts; best +24.1 ps setup and +30.2 ps hold after global routing, 31,581 router violations after the first detailed pass (listed) | `make pnr DESIGN=dhk_rng_cbd FILELIST=dhk_rng` |
 | layout of `dhk_poly_engine` (one of the three share engines of `dhk_poly`), the same figures | routed, no DRC, no negative slack | 0, 0, setup +181.3 and +887.8 ps, hold +40.7 and +8.2 ps | `make pnr DESIGN=dhk_poly_engine FILELIST=dhk_poly` |
 | layout of `dhk_decode`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +832.2 and +1,167.2 ps, hold +37.5 and +21.1 ps | `make pnr DESIGN=dhk_decode` |
 | layout of `dhk_pams`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +378.7 and +997.3 ps, hold +34.0 and +23.0 ps | `make pnr DESIGN=dhk_pams` |
 | layout of `dhk_cbd`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +64.4 and +835.6 ps, hold +38.0 and +24.2 ps | `make pnr DESIGN=dhk_cbd` |
-| layout of the other blocks | routed, no DRC, no negative slack | not met: `dhk_xof` and `dhk_keyslot` have no finished layout on the current sources; `dhk_rng_cbd` is a miss after two unfinished attempts (+24.1 ps setup after global routing, 31,581 router violations after the first detailed pass) | `make pnr` |
+| layout of `dhk_xof`, the same figures | routed, no DRC, no negative slack | not met: 0, 0, setup +593.8 and +1,011.3 ps, hold +30.7 and -7.7 ps (listed) | `make pnr DESIGN=dhk_xof` |
+| layout of `dhk_keyslot`, the same figures | routed, no DRC, no negative slack | not measured: no finished layout, because detailed routing needs more than 12.9 GB; after global routing +5.6 ps setup and -1.4 ps hold (listed) | `make pnr DESIGN=dhk_keyslot` |
 | control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` | `make gate-reset` |
-| top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles), about 17 minutes to build and run | `make gate-top` |
+| top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles) | `make gate-top` |
 
 Probing security was not measured. It rests on HPC2 PINI composition, the
 fresh-draw rule asserted at every gadget, and the structural netlist check
