@@ -724,8 +724,11 @@ wall times, and the cores used are given with them.
 Instances are counted without fill cells, and every die is square. Every row ran on the
 RTL of the release and the current SDC. For dhk_host, dhk_dma, dhk_seq, dhk_pams,
 dhk_decode, dhk_cbd and dhk_xof the files were those of the release. For the dhk_rng parts,
-dhk_poly_engine and dhk_mkeccak_share they differed from the release in comments only, and
-in one constant of dhk_pkg (STATUS_FAULT_BIT) that these blocks do not read.
+dhk_poly_engine and dhk_mkeccak_share, the files of the modules inside each block differed
+from the release in comments only (dhk_rng_consumer and dhk_rng_residue), and dhk_pkg
+lacked one constant (STATUS_FAULT_BIT) that these blocks do not read. Their file lists
+also held older versions of modules outside the block (dhk_rng, dhk_poly, dhk_poly_ctrl
+and dhk_mkeccak), which the layout of a part does not include.
 
 dhk_rng_cbd has no finished layout. Its best figures are +24.1 ps of setup and +30.2 ps
 of hold slack on 29,252 instances after global routing, and 31,581 violations after the

@@ -136,9 +136,9 @@ come from `.ci/run` on a clean clone, with the memory model at 100 cycles of
 latency and the fixed seeds of `dv/tests/cases/seeds.txt`. The figures of
 `make synth`, `make netlist-check`, `make gate-reset` and `make gate-top` come
 from runs whose files of each block, and whose `syn/`, equal those of the
-release candidate. The layouts ran on the same files, except those of the
-`dhk_rng` parts, `dhk_poly_engine` and `dhk_mkeccak_share`, which differed
-only in comments and in one package constant that these blocks do not read.
+release candidate. The layouts ran on the same files, except that the files
+of the `dhk_rng` parts, `dhk_poly_engine` and `dhk_mkeccak_share` differed in
+comments and in one package constant that these blocks do not read.
 The physical notes give every figure.
 
 | figure | target | result | measured by |
