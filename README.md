@@ -107,6 +107,7 @@ pass and fail count. A failed stage fails the run. Tests and proofs listed in
 | `make gate-reset DESIGN=<block>` | the synthesized netlist from X in Icarus with the ASAP7 cell models; fails on any unknown control output bit after reset, and on a data bit that is unknown while its valid (`syn/gate_reset_pairs.txt`) is not low (not in CI) |
 | `make gate-top` | the synthesized `dhk_top` netlist, flattened by Yosys to generic gates from the ASAP7 Liberty cell functions (clock gates from the platform's Verilog model), built by Verilator and run with the ports-only top-level test `top_gate` (IMPORT and DECAPS at ML-KEM-512) through the same harness (not in CI) |
 | `make netlist-check DESIGN=<block>` | random-bit fan-out and share-domain query on the synthesized netlist (not in CI) |
+| `make soak` | the random job mix on every seed of `dv/tests/cases/soak_seeds.txt`, `SOAK_JOBS` runs at a time, three by default (not in CI) |
 
 Every top-level test links into one simulator, `build/top/sim`, which runs the test
 named by `+test=NAME`. A top-level test reports each named case on its own line,
