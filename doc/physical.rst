@@ -800,10 +800,11 @@ dhk_top           961 of 1,090 (37 outputs), 129    pass
                   held
 ================  ================================  ==========================
 
-In every block, every valid is known from the last reset cycle on, and so is every other
-output outside the pair table. The unit runs took between 3 s (dhk_seq) and 21 s
-(dhk_mkeccak) with a peak of at most 1.0 GB, and the dhk_top run 77 s with a peak of
-4.1 GB.
+make gate-reset with GATE_NETLIST naming the routed 6_final.v gives the same result on
+dhk_dma (228 of 613 known, 385 held) and dhk_xof (6 of 274 known, 268 held). In every
+block, every valid is known from the last reset cycle on, and so is every other output
+outside the pair table. The unit runs took between 3 s (dhk_seq) and 21 s (dhk_mkeccak)
+with a peak of at most 1.0 GB, and the dhk_top run 77 s with a peak of 4.1 GB.
 
 * The held bits of dhk_host are o_job (121 bits) and the tag, slot and opcode fields of
   o_comp_req_data (22 bits), which are read from the job queue entries (queue_job_r). The
@@ -843,7 +844,7 @@ Not run
 
 * A finished layout of dhk_rng_cbd and dhk_keyslot, and a layout of dhk_xof that meets
   hold at the fast corner.
-* make gate-reset of the routed netlist of any block.
+* make gate-reset of the routed netlist of a block other than dhk_dma and dhk_xof.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
   netlist.
 * top_gate built alone against the RTL model (main.cpp and top_gate.cpp linked without the

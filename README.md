@@ -205,7 +205,7 @@ The physical notes give every figure.
 | layout of `dhk_cbd`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +64.4 and +835.6 ps, hold +38.0 and +24.2 ps | `make pnr DESIGN=dhk_cbd` |
 | layout of `dhk_xof`, the same figures | routed, no DRC, no negative slack | not met: 0, 0, setup +593.8 and +1,011.3 ps, hold +30.7 and -7.7 ps (listed) | `make pnr DESIGN=dhk_xof` |
 | layout of `dhk_keyslot`, the same figures | routed, no DRC, no negative slack | not measured: no finished layout, because detailed routing needs more than 12.9 GB; after global routing +5.6 ps setup and -1.4 ps hold (listed) | `make pnr DESIGN=dhk_keyslot` |
-| control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` | `make gate-reset` |
+| control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` on the synthesized netlist, and `dhk_dma` and `dhk_xof` on the routed netlist | `make gate-reset` |
 | top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles) | `make gate-top` |
 
 Probing security was not measured. It rests on HPC2 PINI composition, the
