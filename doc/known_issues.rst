@@ -6,8 +6,8 @@ test case that fails on the design as it stands, or a weakness found by review
 or by an assertion. Failing cases stay in the suite and are listed one per line
 as ``test:case`` in ``dv/known_issues.txt``, which keeps them from failing CI.
 
-Release 1.0 is not yet met, because ``dhk_xof``, ``dhk_keyslot`` and
-``dhk_rng_cbd`` have no passing layout (targets and measurements below). No
+Release 1.0 is not yet met, because ``dhk_xof`` and ``dhk_rng_cbd`` have no
+passing layout (targets and measurements below). No
 listed case shows data corruption, a hang or a masking fault.
 
 Failing cases and proofs
@@ -28,7 +28,7 @@ Targets and measurements
 * make pnr passes on the release sources and SDC for ``dhk_host``,
   ``dhk_dma``, ``dhk_seq``, ``dhk_pams``, ``dhk_decode``, ``dhk_cbd``,
   ``dhk_mkeccak_share``, ``dhk_poly_engine``, ``dhk_trivium``,
-  ``dhk_rng_consumer`` and ``dhk_rng_residue``. ``dhk_rng_cbd`` is
+  ``dhk_rng_consumer``, ``dhk_rng_residue`` and ``dhk_keyslot``. ``dhk_rng_cbd`` is
   listed as a miss after two attempts that did not finish. Its best figures
   are +24.1 ps of setup and +30.2 ps of hold slack after global routing and
   31,581 router violations after the first pass of detailed routing. Where the
@@ -36,11 +36,7 @@ Targets and measurements
   setup, but misses hold at the fast corner by 7.7 ps (24 endpoints) on the
   write address of its fakeregfile macros, where clock tree synthesis and
   the repair after global routing saw no violation, so no hold buffer was
-  placed. This was its first layout on the release sources. ``dhk_keyslot``
-  has no finished layout on the release sources. Its detailed routing needs
-  more than 12.9 GB on 3 cores, and one run was stopped by the memory limit of
-  the machine while another layout ran. After global routing it had +5.6 ps
-  of setup and -1.4 ps of hold slack.
+  placed. This was its first layout on the release sources.
   ``dhk_rng`` (93,066 cells) and ``dhk_mkeccak`` (86,765 cells) are past
   40,000 cells. ``dhk_mkeccak`` is laid out by one share domain
   (``dhk_mkeccak_share``) and ``dhk_rng`` by four parts of its own RTL. About

@@ -711,6 +711,15 @@ wall times, and the cores used are given with them.
      - 0
      - 0
      - 31 min on 4 cores, 7.8 GB
+   * - dhk_keyslot
+     - 37,463
+     - 41 %
+     - 191.3
+     - 49.2, 407.7
+     - 54.7, 11.0
+     - 0
+     - 0
+     - 62 min on 3 cores to global routing, then 36 min on 7 cores, 18.7 GB
    * - dhk_xof (fails hold at BC)
      - 26,279
      - 41 %
@@ -723,7 +732,7 @@ wall times, and the cores used are given with them.
 
 Instances are counted without fill cells, and every die is square. Every row ran on the
 RTL of the release and the current SDC. For dhk_host, dhk_dma, dhk_seq, dhk_pams,
-dhk_decode, dhk_cbd and dhk_xof the files were those of the release. For the dhk_rng parts,
+dhk_decode, dhk_cbd, dhk_keyslot and dhk_xof the files were those of the release. For the dhk_rng parts,
 dhk_poly_engine and dhk_mkeccak_share, the files of the modules inside each block differed
 from the release in comments only (dhk_rng_consumer and dhk_rng_residue), and dhk_pkg
 lacked one constant (STATUS_FAULT_BIT) that these blocks do not read. Their file lists
@@ -743,10 +752,10 @@ violation there, so no hold buffer was placed, and the miss appears only with th
 parasitics of the detailed route. Detailed routing took 94 of the 125 minutes (8,706,
 1,554, 1,165, 34, 1 and 0 violations after its passes).
 
-dhk_keyslot has no finished layout. After global routing it had 37,463 instances (19
-macros) at 41.2 % utilization, +5.6 ps of setup slack and -1.4 ps of hold slack (three
-endpoints) at the corners that global routing checks, with 420 hold buffers placed.
-Detailed routing needs more than 12.9 GB on 3 cores.
+dhk_keyslot holds 19 macros (18 fakeram7_256x32 and one fakeram7_2048x39). Its detailed
+routing peaks at 18.7 GB on 7 cores, and the run on 3 cores was stopped at 12.9 GB by the
+memory of the machine while another layout ran, so detailed routing and the steps after it
+were run again from the global route of that run.
 
 Worst setup path at WC of each layout:
 
@@ -765,6 +774,7 @@ dhk_rng_residue    i_pop through the dry test to o_underflow (feedthrough)
 dhk_poly_engine    i_ctl into the pre-stage register of a butterfly (u_bf0.pre_a_r)
 dhk_cbd            i_res_underflow into the refresh of the second B2A multiply
 dhk_xof            i_cmd into the ek block register
+dhk_keyslot        i_res_dry into the output of the secret refresh (u_secret.u_refresh)
 =================  ==========================================================================
 
 On the current SDC only dhk_poly_engine needed hold buffers in clock tree synthesis (45).
@@ -801,7 +811,8 @@ dhk_top           961 of 1,090 (37 outputs), 129    pass
 ================  ================================  ==========================
 
 make gate-reset with GATE_NETLIST naming the routed 6_final.v gives the same result on
-dhk_dma (228 of 613 known, 385 held) and dhk_xof (6 of 274 known, 268 held). In every
+dhk_dma (228 of 613 known, 385 held), dhk_xof (6 of 274 known, 268 held) and dhk_keyslot
+(1,245 of 1,245 known). In every
 block, every valid is known from the last reset cycle on, and so is every other output
 outside the pair table. The unit runs took between 3 s (dhk_seq) and 21 s (dhk_mkeccak)
 with a peak of at most 1.0 GB, and the dhk_top run 77 s with a peak of 4.1 GB.
@@ -842,9 +853,10 @@ Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the 
 Not run
 -------
 
-* A finished layout of dhk_rng_cbd and dhk_keyslot, and a layout of dhk_xof that meets
-  hold at the fast corner.
-* make gate-reset of the routed netlist of a block other than dhk_dma and dhk_xof.
+* A finished layout of dhk_rng_cbd, and a layout of dhk_xof that meets hold at the fast
+  corner.
+* make gate-reset of the routed netlist of a block other than dhk_dma, dhk_xof and
+  dhk_keyslot.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
   netlist.
 * top_gate built alone against the RTL model (main.cpp and top_gate.cpp linked without the

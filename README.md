@@ -122,10 +122,9 @@ Release 1.0 is not yet met. Every feature of the requirements is built and
 runs in the top-level tests, no listed case shows data corruption, a hang or a
 masking fault, and the tests, proofs, mutants, soak, synthesis, netlist and
 gate-level runs pass on the release candidate, commit 085efea. Layout is what
-is missing. `make pnr` passes for eleven blocks, but `dhk_xof` misses hold at
-the fast corner by 7.7 ps, `dhk_keyslot` has no finished layout, and
-`dhk_rng_cbd` (a part of `dhk_rng`) is listed as a miss after two unfinished
-attempts. `dhk_rng` synthesized alone also misses its port budget by 55.1 ps,
+is missing. `make pnr` passes for twelve blocks, but `dhk_xof` misses hold at
+the fast corner by 7.7 ps, and `dhk_rng_cbd` (a part of `dhk_rng`) is listed
+as a miss after two unfinished attempts. `dhk_rng` synthesized alone also misses its port budget by 55.1 ps,
 although the whole engine meets 400 MHz (see the known issues).
 
 ## Measured results
@@ -204,8 +203,8 @@ The physical notes give every figure.
 | layout of `dhk_pams`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +378.7 and +997.3 ps, hold +34.0 and +23.0 ps | `make pnr DESIGN=dhk_pams` |
 | layout of `dhk_cbd`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +64.4 and +835.6 ps, hold +38.0 and +24.2 ps | `make pnr DESIGN=dhk_cbd` |
 | layout of `dhk_xof`, the same figures | routed, no DRC, no negative slack | not met: 0, 0, setup +593.8 and +1,011.3 ps, hold +30.7 and -7.7 ps (listed) | `make pnr DESIGN=dhk_xof` |
-| layout of `dhk_keyslot`, the same figures | routed, no DRC, no negative slack | not measured: no finished layout, because detailed routing needs more than 12.9 GB; after global routing +5.6 ps setup and -1.4 ps hold (listed) | `make pnr DESIGN=dhk_keyslot` |
-| control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` on the synthesized netlist, and `dhk_dma` and `dhk_xof` on the routed netlist | `make gate-reset` |
+| layout of `dhk_keyslot`, the same figures | routed, no DRC, no negative slack | 0, 0, setup +49.2 and +407.7 ps, hold +54.7 and +11.0 ps | `make pnr DESIGN=dhk_keyslot` |
+| control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` on the synthesized netlist, and `dhk_dma`, `dhk_xof` and `dhk_keyslot` on the routed netlist | `make gate-reset` |
 | top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles) | `make gate-top` |
 
 Probing security was not measured. It rests on HPC2 PINI composition, the
