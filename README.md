@@ -120,16 +120,17 @@ Build outputs go to `build/`, or to the folder given by `BUILD=`.
 
 Release 1.0 is not yet met. Every feature of the requirements is built and
 runs in the top-level tests, no listed case shows data corruption, a hang or a
-masking fault, and the tests, proofs, mutants, soak, synthesis, netlist and
-gate-level runs pass on the release candidate, commit 085efea. Layout is what
-is missing. `make pnr` passes for twelve blocks, but `dhk_xof` misses hold at
-the fast corner by 7.7 ps, and `dhk_rng_cbd` (a part of `dhk_rng`) is listed
-as a miss after two unfinished attempts. `dhk_rng` synthesized alone also misses its port budget by 55.1 ps,
-although the whole engine meets 400 MHz (see the known issues).
+masking fault, and the tests, proofs, mutants, soak, whole-engine synthesis,
+netlist and gate-level runs pass on the release candidate, commit 085efea.
+Layout is what is missing. `make pnr` passes for twelve blocks, but `dhk_xof`
+misses hold at the fast corner by 7.7 ps, and `dhk_rng_cbd` (a part of
+`dhk_rng`) is listed as a miss after two unfinished attempts. `dhk_rng`
+synthesized alone also misses its port budget by 55.1 ps, although the whole
+engine meets 400 MHz (see the known issues).
 
 ## Measured results
 
-Every figure below was measured on the sources of commit 085efea, the release
+Every figure below comes from the sources of commit 085efea, the release
 candidate (the commits after it change `README.md` and `doc/` only), and names
 the make target that produced it. The test, coverage, proof and mutant figures
 come from `.ci/run` on a clean clone, with the memory model at 100 cycles of
