@@ -40,3 +40,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION      ?= 40
 export PLACE_DENSITY         ?= 0.60
 export MACRO_PLACE_HALO       = 2 2
+
+# TIMING REPAIR
+# Hold is repaired to 20 ps above zero, because the parasitics of the detailed route add
+# up to about 10 ps of hold on macro pins that the estimate after global routing misses.
+export HOLD_SLACK_MARGIN      = 20

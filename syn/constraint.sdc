@@ -5,25 +5,33 @@ create_clock -name clk -period $period [get_ports i_clk]
 # PORTS
 # Every port is timed against the clock of the neighbouring unit. The sender may use 40 %
 # of the cycle before its port and the receiver 40 % after ours, which leaves 20 % for
-# top-level wiring. The minimum input delay is just under the fastest clock-to-output of a
-# sending flop (30 ps at the fast corner). The minimum output delay asks for 15 ps of hold
-# after the edge, which covers a receiving flop's hold time (8 ps) with margin for skew.
+# top-level wiring, so a port delay is 60 % of the cycle. The minimum delays meet at the
+# boundary: a sender holds its output for 25 ps after the edge, which is just under the
+# fastest clock-to-output of a flop (30 ps for DFFHQNx1 at the fast corner), and a
+# receiver assumes exactly that.
 # The neighbouring flops hang from the same balanced tree as ours, so every delay is taken
 # from the clock pin of one of our registers, which follows the tree at every corner.
 # Before CTS that pin sees the ideal edge. Timed from the ideal edge after CTS, every input
 # that reaches a register needed the whole insertion delay in hold buffers.
+set port_delay 1500
+set hold_delay 25
 set reference [lindex [all_registers -clock_pins] 0]
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 set driven_inputs [delete_from_list $data_inputs [get_ports i_rst_n]]
 
-set_input_delay -max 1000 -clock clk -reference_pin $reference $data_inputs
-set_input_delay -min 25 -clock clk -reference_pin $reference $data_inputs
-set_output_delay -max 1000 -clock clk -reference_pin $reference [all_outputs]
-set_output_delay -min -15 -clock clk -reference_pin $reference [all_outputs]
+set_input_delay -max $port_delay -clock clk -reference_pin $reference $data_inputs
+set_input_delay -min $hold_delay -clock clk -reference_pin $reference $data_inputs
+set_output_delay -max $port_delay -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min -$hold_delay -clock clk -reference_pin $reference [all_outputs]
 set_load 2 [all_outputs]
 
-# The reset reaches a block through a buffer tree that layout builds, so it gets no single
-# driving cell. Every other input is driven by a small buffer.
+# RESET
+# i_rst_n comes from a reset synchronizer on i_clk and must reach the engine's port 300 ps
+# after the edge. The top-level tree then takes it to every unit port, clock gate and port
+# mask within another 300 ps, so every block times it from 600 ps. It gets no driving cell
+# because that tree is built by layout.
+set reset_delay 600
+set_input_delay -max $reset_delay -clock clk -reference_pin $reference [get_ports i_rst_n]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
 
 # RESET BEFORE PLACEMENT

@@ -135,6 +135,7 @@ module dhk_top
   logic ring_hold;
   logic job_decaps;
   logic output_stop;
+  logic kb_quiet;  // key-bus port held at zero
   logic seq_fault;
 
   // UNIT FAULTS
@@ -711,15 +712,16 @@ module dhk_top
       .o_busy         (ks_busy)
   );
 
-  // The key-bus offer register is reset only by the first clock edge of reset, so the
-  // valid is also masked by i_rst_n to keep the port quiet in the first reset cycle. The
-  // keyslot drops its offer a few cycles after a stop, so the stop of dhk_host masks the
-  // offer, its ready, its shares and its tag from the cycle after the stop took effect.
-  assign o_kb_valid = ks_kb_valid && i_rst_n && !output_stop;
-  assign o_kb_share0 = output_stop ? '0 : ks_kb_share0;
-  assign o_kb_share1 = output_stop ? '0 : ks_kb_share1;
-  assign o_kb_share2 = output_stop ? '0 : ks_kb_share2;
-  assign o_kb_tag = output_stop ? '0 : ks_kb_tag;
+  // The key-bus offer registers clear only at the first clock edge of reset, so the whole
+  // port is also masked by i_rst_n to keep it quiet in the first reset cycle. The keyslot
+  // drops its offer a few cycles after a stop, so the stop of dhk_host masks the offer, its
+  // ready, its shares and its tag from the cycle after the stop took effect.
+  assign kb_quiet = !i_rst_n || output_stop;
+  assign o_kb_valid = ks_kb_valid && !kb_quiet;
+  assign o_kb_share0 = kb_quiet ? '0 : ks_kb_share0;
+  assign o_kb_share1 = kb_quiet ? '0 : ks_kb_share1;
+  assign o_kb_share2 = kb_quiet ? '0 : ks_kb_share2;
+  assign o_kb_tag = kb_quiet ? '0 : ks_kb_tag;
 
   // KEY GENERATION FILLS
   dhk_top_lane_feed u_fill_s_feed (
