@@ -34,6 +34,28 @@ set reset_delay 600
 set_input_delay -max $reset_delay -clock clk -reference_pin $reference [get_ports i_rst_n]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
 
+# PORT BUDGETS
+# A path that crosses a block from port to port, or that leaves its sender straight from a
+# register, gets its own split of the cycle. Each entry sets the maximum delay of one port
+# of one block, and the entries of both ends of a path are kept together so that the two
+# ends and 500 ps of wiring add up to the cycle.
+set port_budgets {
+}
+foreach {block port delay} $port_budgets {
+  if {$block ne $::env(DESIGN_NAME)} {
+    continue
+  }
+  set pins [get_ports $port]
+  if {[llength $pins] == 0} {
+    error "port budget for $block names no port $port"
+  }
+  if {[get_property [lindex $pins 0] direction] eq "input"} {
+    set_input_delay -max $delay -clock clk -reference_pin $reference $pins
+  } else {
+    set_output_delay -max $delay -clock clk -reference_pin $reference $pins
+  }
+}
+
 # RESET BEFORE PLACEMENT
 # Until placement the reset tree is only what ABC built against its own load model, and
 # repair_design rebuilds it after global placement. The synthesis timing report therefore
