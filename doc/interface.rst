@@ -136,6 +136,8 @@ once it has accepted a request.
 * A write to a read-only register, or a write that the rules below ignore,
   changes nothing and is answered with OKAY.
 * Register side effects take place in the cycle the write is accepted.
+* A read returns the value that the register holds in the cycle its address
+  is accepted.
 
 AXI4 manager
 ~~~~~~~~~~~~
@@ -266,14 +268,15 @@ three 256-bit Boolean shares of K and the job tag in one beat. K is
   withdrawn. After an abort, a soft reset or FATAL has taken effect in cycle
   T (`Output commit`_), no offer rises, and an offer that is up in T and not
   taken in T falls in T + 1 with its shares and tag.
-* KEYBUS_TIMEOUT is sampled when the offer starts. K is cleared inside the
-  engine once the offer ends, whether it was taken or not.
+* KEYBUS_TIMEOUT is sampled in the cycle before ``o_kb_valid`` rises, so a
+  write accepted in that cycle or later applies from the next offer. K is
+  cleared inside the engine once the offer ends, whether it was taken or not.
 
 Interrupt
 ~~~~~~~~~
 
-``o_irq`` is high when ``IRQ_STATUS & IRQ_ENABLE`` is non-zero, at most one
-cycle after that condition changes.
+``o_irq`` is high in exactly the cycles in which ``IRQ_STATUS & IRQ_ENABLE``
+is non-zero.
 
 Register map
 ------------
@@ -395,7 +398,8 @@ written without either is ignored. Writes to CTRL while STATUS.SWEEP is set are
 ignored, and an ABORT in FATAL is ignored. An ABORT or SOFT_RESET written
 while an earlier one is still being carried out applies to the descriptors
 taken by the time of its write, and is carried out, zeroize mask included,
-once the earlier one has ended.
+once the earlier one has ended. STATUS.BUSY stays set from the first stop to
+the end of the last.
 
 STATUS
 ~~~~~~
@@ -411,8 +415,9 @@ STATUS
    * - 0
      - BUSY
      - 0
-     - a descriptor has been taken and its record is not yet written, or an
-       abort or soft reset is being carried out
+     - a descriptor has been taken and its record is not yet written (outside
+       FATAL), or an abort, a soft reset or the stop of a FATAL event is
+       being carried out
    * - 1
      - FATAL
      - 0
@@ -440,8 +445,10 @@ STATUS
      - 0
      - bit i set when keyslot i has the key-bus policy, zero for an empty slot
 
-STATUS.SWEEP reads 1 from the first cycle after ``i_rst_n`` is released until
-the sweep ends.
+STATUS.QUEUED and BUSY count a descriptor from the cycle in which its
+``o_axi_arvalid`` is first asserted, and drop it in the cycle in which
+COMP_COUNT reads its new value. STATUS.SWEEP reads 1 from the first cycle after
+``i_rst_n`` is released until the sweep ends.
 
 IRQ_STATUS and IRQ_ENABLE
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -465,10 +472,9 @@ IRQ_STATUS and IRQ_ENABLE
 
 A record counts as written in the cycle after its write response (OKAY) is
 received. In that cycle COMP_COUNT advances and the IRQ_STATUS bits of the
-record are set, and both read their new values from the next cycle on, when
-``o_irq`` follows. Writing 1 to an IRQ_STATUS bit
-clears it. If a cause sets a bit in the same cycle as a write clears it, the
-bit ends up set.
+record are set, and both read their new values from the next cycle on.
+Writing 1 to an IRQ_STATUS bit clears it. If a cause sets a bit in the same
+cycle as a write clears it, the bit ends up set.
 
 Ring and configuration registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -476,8 +482,7 @@ Ring and configuration registers
 * DESC_BASE, DESC_SIZE, COMP_BASE and COMP_SIZE ignore writes while the
   rings are in use. The rings are in use while any of these holds:
 
-  * STATUS.BUSY is set (a descriptor taken and its record not yet written,
-    or an abort or soft reset being carried out),
+  * STATUS.BUSY is set,
   * DESC_TAIL differs from DESC_HEAD (a descriptor posted and not yet
     fetched),
   * COMP_HEAD differs from COMP_COUNT (a record written and not yet
@@ -490,7 +495,8 @@ Ring and configuration registers
   than 8 is ignored, so 0x18 leaves the register as it was.
 * DESC_TAIL and COMP_HEAD ignore writes while a soft reset is being carried
   out. They accept writes at any other time, FATAL and the sweep included.
-* KEYBUS_TIMEOUT accepts writes at any time and takes effect at the next offer.
+* KEYBUS_TIMEOUT accepts writes at any time. The offer from which a write
+  applies is given under `Key bus`_.
 * KEYBUS_LOCK bit 0 is set by writing 1. Writing 0 has no effect, and soft
   reset does not clear it. Only ``i_rst_n`` clears it.
 
@@ -516,8 +522,10 @@ ring whose last entry would run past 0xFFFFFFFF is not allowed.
      - software has written a descriptor and posts it (the doorbell)
    * - DESC_HEAD
      - engine
-     - the read data of a descriptor has been received. A fetch that gets an
-       error response does not advance it.
+     - the read data of a descriptor has been received. DESC_HEAD reads its
+       new value from the second cycle after the last beat of the fetch. A
+       fetch that gets an error response does not advance it. Fetches already
+       issued still advance it when their data returns.
    * - COMP_COUNT
      - engine
      - a completion record is written (its write response received)
@@ -541,8 +549,9 @@ entry for it and issues its read, when all of these hold:
   taken and not yet completed (a completion entry is free for it),
 * the engine is not in the sweep, a soft reset, or FATAL.
 
-Because the entry is reserved before the fetch, the record of every job taken,
-aborted jobs included, always has room. Software must keep
+The engine takes a descriptor one cycle before it asserts ``o_axi_arvalid``
+for its fetch. Because the entry is reserved before the fetch, the record of
+every job taken, aborted jobs included, always has room. Software must keep
 ``DESC_TAIL - DESC_HEAD`` at or below the ring size and must not write
 COMP_HEAD ahead of COMP_COUNT. The engine does not check either, and uses the
 formulas above as written.
@@ -821,8 +830,8 @@ Status codes
 When a job meets more than one error, its record carries one status, chosen
 as follows:
 
-* DMA_READ and ES_FAILURE stop the load phase, and the first one detected is
-  reported. Tests inject one of them a job.
+* DMA_READ and ES_FAILURE stop the load phase. When one job meets both,
+  either may be reported. Tests inject one of them a job.
 * EK_MODULUS, then HASH_MISMATCH, is reported only when the whole input was
   read and every entropy word taken without error. The load phase reads the
   whole input even after it has found a bad ek coefficient.
@@ -901,12 +910,11 @@ Output commit
   been taken or withdrawn.
 * A job that fails before its K burst writes no K.
 * An abort, a soft reset or FATAL takes effect in a cycle T: the cycle its
-  CTRL write is accepted, or the cycle of the FATAL event (see `FATAL`_ for
-  an internal fault). A K burst whose
-  ``o_axi_awvalid`` was first asserted in cycle T or earlier completes, because
-  AXI does not let a valid address be withdrawn. A K burst whose
-  ``o_axi_awvalid`` was not asserted by cycle T never asserts it, so that K is
-  not written at all.
+  CTRL write is accepted, or the cycle of the FATAL event (see `FATAL`_). A
+  K burst whose ``o_axi_awvalid`` was first asserted in cycle T or earlier
+  completes, because AXI does not let a valid address be withdrawn. A K
+  burst whose ``o_axi_awvalid`` was not asserted by cycle T never asserts it,
+  so that K is not written at all.
 * A whole K can therefore be in memory under an ABORTED record, or under no
   record at all after a soft reset, FATAL or ``i_rst_n``. Software must treat
   K as delivered only when the record says OK.
@@ -957,8 +965,11 @@ Where requests meet on one resource, the outcome is as follows.
      - The order between them is free. Responses return in request order
        because every transfer uses ID 0.
    * - KEYBUS_LOCK set while jobs are queued
-     - Applies to every job whose descriptor checks run after the write. A job
-       already past its checks keeps its policy.
+     - Applies to every job whose descriptor checks run after the write. A
+       job's checks run no earlier than two cycles after the later of the
+       previous record's write response and the last beat of its own
+       descriptor fetch, so a write accepted up to one cycle after that
+       applies to it. A job already past its checks keeps its policy.
    * - key-bus transfer in the cycle an abort takes effect
      - The transfer stands, so the consumer holds K, and the job still reports
        ABORTED.
@@ -971,12 +982,16 @@ Abort
 -----
 
 An abort takes effect in the cycle its CTRL write is accepted and applies to
-every descriptor taken by then. Descriptors taken afterwards run normally.
+every descriptor taken by then, so it covers a descriptor whose
+``o_axi_arvalid`` is first asserted no later than the cycle of the CTRL
+write. Descriptors taken afterwards run normally.
 
-* The running job stops and its working state is cleared. Bursts already
-  issued complete. A K burst is written only under the rule of `Output
-  commit`_, so K is either fully written or not written at all. A key-bus
-  offer is withdrawn.
+* The running job stops at the next point of its program where no stream is
+  open, and its working state is cleared. Until then it may still issue
+  bursts of its open input, c or ek stream and take entropy words, but no K
+  burst and no key-bus offer. Bursts already issued complete. A K burst is
+  written only under the rule of `Output commit`_, so K is either fully
+  written or not written at all. A key-bus offer is withdrawn.
 * The running job and every queued job then complete in ring order as
   ABORTED. A job whose record has been taken for writing by the cycle of the
   CTRL write is not covered, and its record keeps its status, OK included.
@@ -990,24 +1005,24 @@ every descriptor taken by then. Descriptors taken afterwards run normally.
 * An aborted ZEROIZE therefore always leaves its slot zeroized and empty,
   never partly erased, although its record says ABORTED.
 * An abort with no job taken only zeroizes the named slots. They are empty
-  within 2,048 cycles of the CTRL write.
+  within 2,048 cycles of the CTRL write. The bound holds for an abort carried
+  out at once.
 * A stopped job leaves no byte of s-hat or z in any engine buffer outside the
   keyslots once its record has been written. The same holds for a soft reset
   once STATUS.BUSY falls, and for FATAL once the stopped job has been cleared.
 
-The running job stops at the next point of its program where no stream is
-open, so the time to its record depends on where the abort lands. The table
-bounds that time for every program. Cycle 0 is the cycle in which the CTRL
-write is accepted, and the bound is the last cycle in which
-``o_axi_awvalid`` of the ABORTED record of the running job can first be
-asserted. It holds for an abort with an empty zeroize mask and no descriptor
-fetch outstanding, with memory that takes every address and beat at once and
-answers every read burst (first beat) and every write burst (response) L
-cycles after its address or last beat. The bound is the larger of the two
-columns. The fixed column covers stops in the compute phase and in any stretch
-without a memory transfer, and the other column stops that wait for one load
-or write. The figures are printed by ``make seq-stop-bound`` from the program
-listing.
+Because the running job stops only where no stream is open, the time to its
+record depends on where the abort lands. The table bounds that time for every
+program. Cycle 0 is the cycle in which the CTRL write is accepted, and the
+bound is the last cycle in which ``o_axi_awvalid`` of the ABORTED record of
+the running job can first be asserted. It holds for an abort with an empty
+zeroize mask and no descriptor fetch outstanding, with memory that takes every
+address and beat at once and answers every read burst (first beat) and every
+write burst (response) L cycles after its address or last beat. The bound is
+the larger of the two columns. The fixed column covers stops in the compute
+phase and in any stretch without a memory transfer, and the other column stops
+that wait for one load or write. The figures are printed by
+``make seq-stop-bound`` from the program listing.
 
 ===========  =====  =========
 Program      Fixed  With L
@@ -1064,13 +1079,15 @@ These events put the engine in FATAL:
   sampler) and is still busy when its scheduled time ends. STATUS.FAULT is
   set together with STATUS.FATAL.
 
-The FATAL event of an internal fault is the cycle in which the fault reaches
-the host block (``i_seq_fault`` of ``dhk_host``). That is two cycles after the
-cycle in which the dropped command or the refused draw reached its unit, and
-two cycles after the last cycle of the scheduled time of a late unit. This cycle is T
-of the K rule in `Output commit`_. A late unit is always reported before its
-job offers or writes K, writes c or ek, or commits its slot, so such a job
-delivers no output at all.
+The FATAL event of a descriptor read error is the cycle after the last read
+beat of that fetch, and that of a record write error the cycle after its write
+response. The FATAL event of an internal fault is the cycle in which the fault
+reaches the host block (``i_seq_fault`` of ``dhk_host``). That is two cycles
+after the cycle in which the dropped command or the refused draw reached its
+unit, and two cycles after the last cycle of the scheduled time of a late
+unit. The cycle of the FATAL event is T of the K rule in `Output commit`_.
+A late unit is always reported before its job offers or writes K, writes c or
+ek, or commits its slot, so such a job delivers no output at all.
 
 In FATAL:
 
@@ -1088,10 +1105,9 @@ In FATAL:
   zeroized too.
 * A descriptor fetch that gets an error response does not advance DESC_HEAD.
 * STATUS.FATAL and IRQ_STATUS.FATAL are set.
-* After a record write error that record stays unwritten, so STATUS.BUSY stays
-  set and the ring geometry registers ignore writes until a soft reset or
-  ``i_rst_n``. After a fetch error DESC_TAIL is ahead of DESC_HEAD, and the
-  same holds while software leaves DESC_TAIL there.
+* After a record write error that record stays unwritten and COMP_COUNT does
+  not count it. After a fetch error DESC_TAIL is ahead of DESC_HEAD, so the
+  rings stay in use while software leaves DESC_TAIL there.
 
 Only a soft reset or ``i_rst_n`` leaves FATAL. A soft reset returns every unit
 to its idle state, including a unit left busy by an internal fault, so no
@@ -1114,13 +1130,14 @@ While ``i_rst_n`` is low:
 * every clock gate is open so that the reset reaches every flop,
 * a key-bus offer is withdrawn and the consumer must discard it.
 
-After ``i_rst_n`` is released, every register has its reset value, every
-keyslot is empty and KEYBUS_LOCK is clear. The engine then runs the sweep,
-which writes zero to every word of the keyslot stores, the polynomial banks,
-the memory buffer and every working register that holds shares. STATUS.SWEEP
-is set while it runs. The sweep has a fixed length. Counting the first cycle
-with ``i_rst_n`` high as cycle 0, STATUS.SWEEP reads 0 from cycle 1,927 on,
-which is within the limit of 2,048 cycles.
+One cycle of ``i_rst_n`` low resets the engine. After ``i_rst_n`` is released,
+every register has its reset value, every keyslot is empty and KEYBUS_LOCK is
+clear. The engine then runs the sweep, which writes zero to every word of the
+keyslot stores, the polynomial banks, the memory buffer and every working
+register that holds shares. STATUS.SWEEP is set while it runs. The sweep has a
+fixed length. Counting the first cycle with ``i_rst_n`` high as cycle 0,
+STATUS.SWEEP reads 0 from cycle 1,927 on, which is within the limit of 2,048
+cycles.
 
 The AXI4-Lite port accepts accesses from the first cycle after reset, the
 sweep included. A doorbell written during the sweep is recorded and acted on

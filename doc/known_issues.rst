@@ -154,15 +154,10 @@ Design weaknesses
 * ``top_kbstop`` runs the DECAPS after the stop only at the points O - 1 and
   O of each sweep.
 * The interface specification leaves these points open, and the tests take
-  the reading given here. ``o_irq`` may follow a register write one or two
-  cycles after its acceptance, and the engine takes one. Whether
-  STATUS.BUSY stays set between two stops carried out one after the other,
-  and whether the 2,048-cycle bound of a zeroize mask holds for an abort
-  that waits behind a soft reset, are not stated. A CTRL write accepted in
-  the last cycle in which STATUS.SWEEP reads 1 (cycle 1,926 after
-  ``i_rst_n``) is ignored. The ring contents are undefined when a job buffer
-  overlaps a ring, and nothing is stated about the other results of such a
-  job.
+  the reading given here. A CTRL write accepted in the last cycle in which
+  STATUS.SWEEP reads 1 (cycle 1,926 after ``i_rst_n``) is ignored. The ring
+  contents are undefined when a job buffer overlaps a ring, and nothing is
+  stated about the other results of such a job.
 * Two equivalent mutants (M17, M18) are waived with a written reason, because
   their equivalence proofs did not finish in time. M24 is proved equivalent
   with eqy.

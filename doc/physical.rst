@@ -48,7 +48,7 @@ Synthesis is set up so that it cannot merge the logic of two shares:
 * Nothing is retimed. SYNTH_RETIME_MODULES is left empty and no ABC run gets -dff.
 
 Timing is analysed at two corners. WC is the slow corner (SS, 0.63 V, 100 C) and BC the
-fast corner (FF, 0.77 V, 25 C). Each corner reads its own standard-cell libraries plus
+fast corner (FF, 0.77 V, 0 C). Each corner reads its own standard-cell libraries plus
 the macro libraries, which exist at one corner only. Layout uses CORE_UTILIZATION = 40,
 PLACE_DENSITY = 0.60 and MACRO_PLACE_HALO = 2 2. GDS_ALLOW_EMPTY = fake.* because the
 macros have no layout.

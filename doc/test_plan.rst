@@ -812,8 +812,9 @@ case checks one group of statements:
    * - ``irq_follows_status_and_enable``
      - ``o_irq`` rises at most two cycles after the B handshake of a record,
        and follows a W1C and an IRQ_ENABLE write within two cycles of their
-       acceptance. Each change reaches IRQ_STATUS on the clock edge and
-       ``o_irq`` one cycle later, which gives the two cycles.
+       acceptance. The causes of a record are set in the cycle after its B
+       handshake, and IRQ_STATUS and ``o_irq`` show them from the next cycle,
+       which gives the two cycles.
    * - ``reset_values_after_use``
      - KEYBUS_LOCK and an IRQ_STATUS clear written with strobe 0x1 get SLVERR
        and change nothing. Under KEYBUS_LOCK, a DECAPS of a memory slot with
@@ -824,11 +825,11 @@ case checks one group of statements:
        pending interrupt, KEYBUS_LOCK set and two slots valid. Every register reads
        its reset value in the sweep, and STATUS reads zero after it.
 
-The specification lets the ring geometry take writes in FATAL, but on both
-ways into FATAL the rings are still in use. DESC_TAIL stays ahead of DESC_HEAD
-after a fetch error, and STATUS.BUSY reads 1 after a record error, so
-``registers_in_fatal`` checks the in-use rule as it reads rather than a
-write that is taken.
+The specification lets the ring geometry take writes in FATAL. After a fetch
+error DESC_TAIL stays ahead of DESC_HEAD, so the rings stay in use. After a
+record error they are free only once STATUS.BUSY has fallen and every record
+has been consumed, so ``registers_in_fatal`` checks the in-use rule as it
+reads rather than a write that is taken.
 
 A beat error is placed by a rule on the memory model, on the second or last
 beat of the first c burst with enough beats, since the split into bursts is
