@@ -164,6 +164,10 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        address and size, and its IMPORT must end in an OK record and a slot
        that matches the model's key. Also the timing of ``i_es_error`` in and
        outside the load phase, and the ring registers written while busy.
+       ``rst_n-decaps768-keybus_offer`` drops ``i_rst_n`` five cycles after a
+       key-bus offer rises that is never taken, and the shares and tag must
+       read zero with ``o_kb_valid`` from the first reset cycle through the
+       sweep.
    * - ``top_keybus``
      - Key-bus delivery with random ready, timeout and KEYBUS_TIMEOUT of
        zero, abort and soft reset during the offer, ENCAPS and KEYGEN under the key-bus policy,

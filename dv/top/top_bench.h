@@ -123,10 +123,7 @@ class KeyBusSink {
     fall_due_ = false;
 
     if (!valid) {
-      if (tb::wide_hash(top_->o_kb_share0) != zero_hash_ || tb::wide_hash(top_->o_kb_share1) != zero_hash_ ||
-          tb::wide_hash(top_->o_kb_share2) != zero_hash_ || top_->o_kb_tag != 0) {
-        error(cycle, "key-bus shares or tag not zero while o_kb_valid is low");
-      }
+      check_quiet(cycle, "key-bus shares or tag not zero while o_kb_valid is low");
       if (in_offer_) {
         current_.end = cycle;
         offers_.push_back(current_);
@@ -161,6 +158,10 @@ class KeyBusSink {
     }
   }
 
+  // The consumer need not be reset with the engine, so the shares and tag must read zero in
+  // every reset cycle as well.
+  void sample_reset(uint64_t cycle) { check_quiet(cycle, "key-bus shares or tag not zero in reset"); }
+
   // A reset withdraws the offer without a transfer.
   void reset(uint64_t cycle) {
     if (in_offer_) {
@@ -175,6 +176,13 @@ class KeyBusSink {
   void error(uint64_t cycle, const char* what) {
     if (errors_ < 20) std::fprintf(stderr, "keybus: cycle %lu: %s\n", (unsigned long)cycle, what);
     ++errors_;
+  }
+
+  void check_quiet(uint64_t cycle, const char* what) {
+    if (tb::wide_hash(top_->o_kb_share0) != zero_hash_ || tb::wide_hash(top_->o_kb_share1) != zero_hash_ ||
+        tb::wide_hash(top_->o_kb_share2) != zero_hash_ || top_->o_kb_tag != 0) {
+      error(cycle, what);
+    }
   }
 
   Vdhk_top* top_;
@@ -388,6 +396,7 @@ class Bench {
       if (top->o_es_ready) port_error("o_es_ready high in reset");
       if (top->o_kb_valid) port_error("o_kb_valid high in reset");
       if (top->o_irq) port_error("o_irq high in reset");
+      keybus->sample_reset(cycle);
       return;
     }
 

@@ -53,6 +53,7 @@ class ResetTest {
   KeyslotImage stores;
   std::array<ModelKey, 4> keys;
   ModelKey peer;
+  Bytes decaps_k;  // K of the last DECAPS posted
 
   // PORT WATCH
   // While sweep_window is set, no transfer may be offered on the AXI4 manager, the entropy port
@@ -63,8 +64,33 @@ class ResetTest {
   long es_taken_in_error = 0;      // of those, cycles where i_es_valid was high as well
   uint64_t ar_lite_cycle = 0;      // last AXI4-Lite read address accepted
 
+  // KEY-BUS PORT LOG
+  struct KeyBusCycle {
+    uint64_t cycle = 0;
+    bool rst_n = false;
+    bool valid = false;
+    uint16_t tag = 0;
+    int share_words = 0;  // non-zero 32-bit words of the three shares
+  };
+  bool keybus_logging = false;
+  std::vector<KeyBusCycle> keybus_log;
+
+  void log_keybus() {
+    Vdhk_top* top = bench.top;
+    KeyBusCycle entry;
+    entry.cycle = bench.cycle;
+    entry.rst_n = top->i_rst_n;
+    entry.valid = top->o_kb_valid;
+    entry.tag = top->o_kb_tag;
+    for (int w = 0; w < 8; ++w) {
+      entry.share_words += (top->o_kb_share0[w] != 0) + (top->o_kb_share1[w] != 0) + (top->o_kb_share2[w] != 0);
+    }
+    keybus_log.push_back(entry);
+  }
+
   void watch() {
     Vdhk_top* top = bench.top;
+    if (keybus_logging) log_keybus();
     if (!top->i_rst_n) return;
     bool offered = top->o_axi_arvalid || top->o_axi_awvalid || top->o_axi_wvalid || top->o_es_ready ||
                    top->o_kb_valid || top->o_irq;
@@ -131,6 +157,7 @@ class ResetTest {
         d.opcode = DHK_OP_DECAPS;
         d.in_addr = CT_AREA + 0x60000;
         d.key_addr = K_AREA + 0x60100;
+        decaps_k = encapsulated.K;
         bench.mem->write_bytes(d.in_addr, encapsulated.c);
         bench.mem->write_bytes(d.key_addr, Bytes(32, 0x3C));
         break;
@@ -327,6 +354,101 @@ class ResetTest {
     sw.comp_head = 1;
     sw.configure();
     jobs.decaps_fresh(PSET, 1, keys[1], what);
+    tb::end_case();
+  }
+
+  // KEY-BUS OFFER CUT BY I_RST_N
+  // A DECAPS of a key-bus slot offers K to a consumer that holds i_kb_ready low, and i_rst_n
+  // falls a few cycles into the offer, in cycle R. The consumer is not reset with the engine, so
+  // the whole port must read zero from R on, and through the sweep that follows.
+  void rst_n_keybus_offer() {
+    const char* what = "rst_n-decaps768-keybus_offer";
+    tb::begin_case("top_reset", what);
+    const uint32_t offer_timeout = 1000;
+    const int reset_cycles = 8;
+    restore_keys();
+    wait_idle();
+    jobs.import_ok(PSET, 0, keys[0].pair.dk, DHK_POLICY_KEYBUS);
+    TB_CHECK(DHK_FIELD(sw.status(), STATUS_SLOT_POLICY) & 1u, "%s: slot 0 not under the key-bus policy", what);
+    bench.write_ok(DHK_REG_KEYBUS_TIMEOUT, offer_timeout);
+    bench.keybus->mode = KeyBusSink::Mode::NEVER;
+    bench.mem->clear_written();
+    size_t offers_before = bench.keybus->offers().size();
+    long sink_errors = bench.keybus->protocol_errors();
+    long port_errors = bench.port_errors;
+
+    Descriptor d = post_job(Op::DECAPS);
+    sw.doorbell();
+    bench.wait_for([&] { return bench.keybus->offering(); }, JOB_LIMIT, "key-bus offer");
+    bench.ticks(3);
+    keybus_log.clear();
+    keybus_logging = true;
+    bench.tick();
+    uint64_t cut = bench.cycle;
+    bench.reset(reset_cycles);
+    uint64_t released = bench.cycle;
+    ports.reset();
+    sw.wait_sweep();
+    keybus_logging = false;
+
+    // The cycle ahead of the reset shows the offer itself
+    const KeyBusCycle& before = keybus_log.front();
+    TB_CHECK(before.cycle == cut - 1 && before.valid && before.tag == d.tag && before.share_words > 0,
+             "%s: cycle R-1: o_kb_valid %d o_kb_tag 0x%04x (job 0x%04x), %d of 24 share words non-zero", what,
+             before.valid, before.tag, d.tag, before.share_words);
+    const auto& offers = bench.keybus->offers();
+    uint64_t offer_start = 0;
+    TB_CHECK(offers.size() == offers_before + 1, "%s: %zu offers, expected one", what, offers.size() - offers_before);
+    if (offers.size() == offers_before + 1) {
+      const KeyOffer& offer = offers.back();
+      offer_start = offer.start;
+      TB_CHECK(!offer.taken && offer.tag == d.tag && offer.key == decaps_k && offer.end == cut,
+               "%s: offer taken %d tag 0x%04x, K %s the model, ended in cycle %lu with i_rst_n low from %lu", what,
+               offer.taken, offer.tag, offer.key == decaps_k ? "equal to" : "differs from", (unsigned long)offer.end,
+               (unsigned long)cut);
+    }
+
+    // Every cycle from R on, in reset and after it
+    long reset_seen = 0;
+    long quiet_in_reset = 0;
+    long quiet_after = 0;
+    long loud = 0;
+    for (const KeyBusCycle& entry : keybus_log) {
+      if (entry.cycle < cut) continue;
+      bool in_reset = entry.cycle < released;
+      TB_CHECK(entry.rst_n == !in_reset, "%s: i_rst_n %d in cycle R+%lu", what, entry.rst_n,
+               (unsigned long)(entry.cycle - cut));
+      bool quiet = !entry.valid && entry.tag == 0 && entry.share_words == 0;
+      if (in_reset) ++reset_seen;
+      if (quiet) ++(in_reset ? quiet_in_reset : quiet_after);
+      if (quiet) continue;
+      if (++loud <= 10) {
+        std::printf("%s: cycle R+%lu (%s): o_kb_valid %d o_kb_tag 0x%04x, %d of 24 share words non-zero\n", what,
+                    (unsigned long)(entry.cycle - cut), in_reset ? "i_rst_n low" : "i_rst_n high", entry.valid,
+                    entry.tag, entry.share_words);
+      }
+    }
+    TB_CHECK(reset_seen == reset_cycles, "%s: %ld reset cycles logged, expected %d", what, reset_seen, reset_cycles);
+    TB_CHECK(loud == 0, "%s: key-bus port not zero in %ld cycles from R on", what, loud);
+    std::printf("%s: offer of tag 0x%04x up from cycle %lu, i_rst_n low in cycles %lu to %lu, port zero in %ld of %ld "
+                "reset cycles and %ld cycles after\n",
+                what, d.tag, (unsigned long)offer_start, (unsigned long)cut,
+                (unsigned long)(released - 1), quiet_in_reset, reset_seen, quiet_after);
+    TB_CHECK(bench.keybus->protocol_errors() == sink_errors, "%s: key-bus sink saw %ld errors", what,
+             bench.keybus->protocol_errors() - sink_errors);
+    TB_CHECK(bench.port_errors == port_errors, "%s: port monitor saw %ld errors", what,
+             bench.port_errors - port_errors);
+    TB_CHECK(bench.mem->written_in(d.key_addr, 32) == 0, "%s: K written", what);
+    TB_CHECK(bench.read(DHK_REG_KEYBUS_TIMEOUT) == DHK_KEYBUS_TIMEOUT_RESET && sw.slot_valid() == 0 &&
+                 bench.read(DHK_REG_COMP_COUNT) == 0,
+             "%s: KEYBUS_TIMEOUT, slots or COMP_COUNT not at reset values", what);
+
+    // Rings and keys as before, K in memory again
+    bench.keybus->mode = KeyBusSink::Mode::ALWAYS;
+    sw.forget_counts();
+    sw.configure();
+    restore_keys();
+    jobs.decaps_fresh(PSET, 0, keys[0], what);
     tb::end_case();
   }
 
@@ -626,7 +748,7 @@ TOP_TEST(top_reset) {
   names.push_back("rst_n-doorbell_first");
   for (Op op : ops) names.push_back(std::string("soft_reset-") + op_name(op));
   for (const char* name : {"es_error-level_in_load", "es_error-pulse_in_load", "es_error-outside_load",
-                           "ring_registers-written_while_busy"}) {
+                           "ring_registers-written_while_busy", "rst_n-decaps768-keybus_offer"}) {
     names.push_back(name);
   }
   tb::plan_cases("top_reset", names);
@@ -642,5 +764,6 @@ TOP_TEST(top_reset) {
   test.es_error_pulse();
   test.es_error_outside();
   test.ring_registers_busy();
+  test.rst_n_keybus_offer();
   return test.bench.finish();
 }
