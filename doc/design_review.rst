@@ -470,3 +470,15 @@ marked "fails without the fix" fails when the fix is taken out of the RTL.
        ``dhk_keyslot``, the shares and the tag in ``dhk_top`` from the cycle
        after the stop took effect.
      - ``top_kbstop`` (fails without the fix at O-2 and O-1)
+   * - I7
+     - ``i_rst_n`` falls while a key-bus offer is up and not taken. The offer
+       registers of ``dhk_keyslot`` clear only at the first clock edge of
+       reset, so in the first reset cycle ``o_kb_valid`` was low but the
+       tag and all three shares of K were still on the port, where a
+       consumer that runs through the reset can see them.
+     - high
+     - ``dhk_top`` masks the shares and the tag with ``i_rst_n`` as well as
+       the valid. The bench checks the whole key-bus port in every reset
+       cycle of every top-level test.
+     - ``top_reset:rst_n-decaps768-keybus_offer`` (fails without the fix
+       in cycle R)
