@@ -82,13 +82,34 @@ Driving cell        BUFx2      On every data input except i_rst_n.
 Output load         2 fF       A few gate inputs in the next unit.
 ==================  =========  ==================================================================
 
-There is one timing exception. The synchronous reset fans out to every control flop,
-and until placement its buffer tree is only what ABC built against its own load model.
-The synthesis timing report of make synth therefore cuts paths from i_rst_n and times
-data paths only. It sets DHK_PRE_PLACE, which the SDC tests. The layout flow never sets
-it, so repair_design rebuilds the reset tree after global placement and every later
-stage times the reset like any other input. i_rst_n gets no driving cell because the
-top level feeds it through a buffer tree that layout builds.
+The reset has a budget of its own. i_rst_n comes from a reset synchronizer on i_clk and
+reaches the port of the engine 300 ps after the edge. The top-level tree takes it to
+every unit port, clock gate and port mask within another 300 ps, so every block times
+i_rst_n with a maximum input delay of 600 ps. Its minimum delay is the 25 ps of the
+other inputs, and it gets no driving cell because layout builds the tree that feeds it.
+The reset paths are timed in three places:
+
+* Into the registers and macros of a unit, by the layout of that unit from its own
+  i_rst_n port. Until placement the reset buffer tree is only what ABC built against its
+  own load model, so the synthesis timing of make synth cuts these paths and no others.
+  It sets DHK_PRE_PLACE, which the SDC tests. The layout flow never sets it, so
+  repair_design rebuilds the tree after global placement and every later stage times
+  the reset like any other input.
+* Into the test enables (SE) of the ten clock gates of dhk_top, which are driven by
+  !i_rst_n to hold every gate open during reset. When i_rst_n rises, SE must meet the
+  setup and hold of the ICG cell against its CLK pin, or the first gated edge of a unit
+  whose enable is low is cut short. The gates sit in the glue of dhk_top, which no layout
+  covers, so these paths are timed at both corners by make synth DESIGN=dhk_top.
+* Into the output ports that i_rst_n masks combinationally, which are the ready and
+  valid outputs of both AXI ports, o_irq, o_es_ready, o_kb_valid and the key-bus shares
+  and tag. make synth times them in every block. The layout of a unit times the masks
+  of its own ports, and the masks of dhk_top are timed by make synth DESIGN=dhk_top.
+
+syn/synth_report.py prints the worst reset setup slack at the slow corner, the worst
+reset hold slack at the fast corner and the number of clock-gate test pins and output
+ports that i_rst_n reaches. It fails the target on a negative reset slack at either
+corner, on a missing figure, and when one of those endpoints has no timed path, which
+would mean that the cut reaches too far.
 
 Note that a combinational path from an input to an output of a block gets 500 ps under
 these budgets. Such feedthroughs are named below where they are the worst path.
@@ -489,9 +510,13 @@ u_seq (1,238.2 ps over 504 endpoints), u_xof (1,386.4 ps over 3,332) and u_mkecc
 modules of dhk_top) has more than 1,000 ps of slack. The least is the enable of the dhk_dma clock gate with 1,080.9 ps,
 from the retire pointer of dhk_host.
 
-Two output ports and the scan-enable pins of the ten clock gates are unconstrained.
-o_axi_bready and o_axi_rready follow i_rst_n, whose paths the synthesis timing cuts, and
-the scan enables are tied off.
+No endpoint of dhk_top is unconstrained. i_rst_n is timed into the test enables of the
+ten clock gates and into the 797 output bits that it masks. Its worst setup slack at the
+slow corner is 9.6 ps, into the key-bus shares (o_kb_share0 and the others), where the
+buffer tree that synthesis built takes 337 ps through seven BUFx2 levels before the mask
+gate. Its worst hold slack at the fast corner is 12.2 ps, into o_axi_bready. The test
+enables keep 1,495.2 ps of setup slack at the slow corner and 164.9 ps of hold slack at
+the fast corner.
 
 The worst hold slack at the fast corner of dhk_top is on the address pins of the
 fakeregfile macros in the XOF output buffer, which need 50 ps of hold. The negative hold

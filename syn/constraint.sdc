@@ -57,10 +57,17 @@ foreach {block port delay} $port_budgets {
 }
 
 # RESET BEFORE PLACEMENT
-# Until placement the reset tree is only what ABC built against its own load model, and
-# repair_design rebuilds it after global placement. The synthesis timing report therefore
-# cuts paths from i_rst_n and times data paths only. The layout flow never sets
+# Until placement the reset tree into the registers is only what ABC built against its own
+# load model, and repair_design rebuilds it after global placement. The synthesis timing
+# report therefore cuts i_rst_n into register and macro pins. It still times i_rst_n into
+# the test enables of the clock gates and into the output ports that it masks, because in
+# dhk_top those sit in glue that no layout covers. The layout flow never sets
 # DHK_PRE_PLACE, so it times the reset like any other input.
 if {[info exists ::env(DHK_PRE_PLACE)]} {
-  set_false_path -from [get_ports i_rst_n]
+  set reset_ends [all_registers -data_pins]
+  set macros [get_cells -quiet -hierarchical -filter "ref_name =~ fake*" *]
+  if {[llength $macros] > 0} {
+    set reset_ends [concat $reset_ends [get_pins -of_objects $macros -filter "direction == input && is_clock == 0"]]
+  }
+  set_false_path -from [get_ports i_rst_n] -to $reset_ends
 }

@@ -193,6 +193,8 @@ def parse_timing(text):
     endpoints = None
     registers = None
     unconstrained = []
+    reset_fanout = None
+    reset = {}
     for line in text.splitlines():
         fields = line.split()
         try:
@@ -209,6 +211,14 @@ def parse_timing(text):
                 registers = (int(fields[1]), int(fields[2]))
             elif fields[0] == "unconstrained" and len(fields) == 2:
                 unconstrained.append(fields[1])
+            elif fields[0] == "reset_fanout" and len(fields) == 3:
+                reset_fanout = (int(fields[1]), int(fields[2]))
+            elif fields[0] == "reset" and len(fields) == 8 and fields[2] in ("max", "min"):
+                gates, ports, other = int(fields[4]), int(fields[5]), int(fields[6])
+                worst = None if fields[3] == "none" else float(fields[3])
+                if (worst is None) != (gates + ports + other == 0):
+                    raise ValueError
+                reset[fields[1], fields[2]] = (worst, gates, ports, other, fields[7])
             else:
                 raise ValueError
         except (IndexError, ValueError):
@@ -220,7 +230,17 @@ def parse_timing(text):
         raise ReportError("dhk_synth_timing.rpt has no path, unit, endpoint or register section")
     if sum(unit[3] for unit in units) != endpoints:
         raise ReportError("dhk_synth_timing.rpt: unit endpoints do not add up to the total")
-    return corners, paths, units, registers, unconstrained
+    if reset_fanout is None:
+        raise ReportError("dhk_synth_timing.rpt has no reset fanout")
+    for corner in ("WC", "BC"):
+        for check in ("max", "min"):
+            if (corner, check) not in reset:
+                raise ReportError(f"dhk_synth_timing.rpt has no reset {check} paths at corner {corner}")
+    return corners, paths, units, registers, unconstrained, (reset_fanout, reset)
+
+
+def slack_text(slack):
+    return "none" if slack is None else f"{slack:.1f} ps"
 
 
 def main():
@@ -238,7 +258,7 @@ def main():
             raise ReportError("synth_check.txt has no problem count")
         netlist = parse_netlist(read(results / "1_2_yosys.v"))
         rtl, kept = parse_rtlil(read(results / "1_1_yosys_canonicalize.rtlil"))
-        corners, paths, units, registers, unconstrained = parse_timing(read(reports / "dhk_synth_timing.rpt"))
+        corners, paths, units, registers, unconstrained, reset = parse_timing(read(reports / "dhk_synth_timing.rpt"))
         rows, failures = check_gadgets(rtl, kept, netlist, design)
     except ReportError as error:
         print(f"SYNTH REPORT FAIL: {error}")
@@ -262,6 +282,10 @@ def main():
     print(f"  macros             {macros}")
     print(f"  setup WNS, WC      {setup_wns:.1f} ps (TNS {setup_tns:.1f} ps)")
     print(f"  hold WNS, BC       {hold_wns:.1f} ps")
+    (fanout_gates, fanout_ports), reset_paths = reset
+    print(f"  reset setup, WC    {slack_text(reset_paths['WC', 'max'][0])}")
+    print(f"  reset hold, BC     {slack_text(reset_paths['BC', 'min'][0])}")
+    print(f"  reset endpoints    {fanout_gates} clock-gate test pins, {fanout_ports} ports")
 
     print("worst setup paths at WC (slack ps, start unit -> end unit, startpoint -> endpoint)")
     for corner, slack, start_unit, end_unit, start, end in paths:
@@ -280,6 +304,20 @@ def main():
     print(f"unconstrained endpoints  {' '.join(unconstrained) if unconstrained else 'none'}")
     if registers[0] != registers[1]:
         failures.append(f"{registers[0] - registers[1]} registers have no clock")
+
+    # RESET PATHS
+    # Every clock-gate test enable and output port that i_rst_n reaches must be timed. Hold
+    # is judged here too, because in dhk_top these paths lie in glue that no layout covers.
+    print("reset paths (worst slack, clock-gate test pins, ports, other endpoints, worst endpoint)")
+    for corner, check in (("WC", "max"), ("WC", "min"), ("BC", "max"), ("BC", "min")):
+        worst, gates, ports, other, end = reset_paths[corner, check]
+        label = "setup" if check == "max" else "hold"
+        print(f"  {corner} {label:5s} {slack_text(worst):>10s} {gates:6d} {ports:6d} {other:6d}  {end}")
+        if (gates, ports) != (fanout_gates, fanout_ports):
+            failures.append(f"i_rst_n reaches {fanout_gates} clock-gate test pins and {fanout_ports} ports, "
+                            f"{gates} and {ports} are timed for {label} at {corner}")
+        if worst is not None and worst < 0:
+            failures.append(f"negative reset {label} slack at {corner}, {worst:.1f} ps to {end}")
 
     print("gadget instances (RTL elaboration, netlist)")
     for name, rtl_count, net_count in rows:

@@ -20,6 +20,18 @@ proc unit_of {pin} {
   return $::design
 }
 
+# Kind of a reset endpoint: a top-level port, the test enable of a clock gate, or other.
+proc reset_kind {pin} {
+  set name [get_full_name $pin]
+  if {[string first / $name] < 0} {
+    return port
+  }
+  if {[string match */SE $name] && [string match ICG* [get_property [get_cells -of_objects $pin] ref_name]]} {
+    return gate
+  }
+  return other
+}
+
 # SUMMARY
 # One keyword per line, so syn/synth_report.py can refuse anything it does not recognise.
 set handle [open $summary_file w]
@@ -71,6 +83,42 @@ foreach line [split [sta::redirect_string_end] "\n"] {
     puts $handle "unconstrained $pin"
   }
 }
+
+# RESET PATHS
+# The SDC cuts i_rst_n into registers and macros before placement. Every clock-gate test
+# enable and output port in its fanout must still have a timed path at each corner, and
+# the fanout is traced without the exceptions so that a cut reaching too far shows.
+set reset [get_ports -quiet i_rst_n]
+set fanout [dict create gate 0 port 0 other 0]
+if {[llength $reset] > 0} {
+  foreach pin [get_fanout -from $reset -endpoints_only -flat] {
+    dict incr fanout [reset_kind $pin]
+  }
+}
+puts $handle [format "reset_fanout %d %d" [dict get $fanout gate] [dict get $fanout port]]
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    set ends {}
+    if {[llength $reset] > 0} {
+      set ends [find_timing_paths -from $reset -corner $corner -path_delay $check -sort_by_slack \
+        -group_path_count 10000000 -endpoint_path_count 1 -unique_paths_to_endpoint]
+    }
+    set kinds [dict create gate 0 port 0 other 0]
+    foreach end $ends {
+      dict incr kinds [reset_kind [get_property $end endpoint]]
+    }
+    if {[llength $ends] > 0} {
+      set first [lindex $ends 0]
+      set worst [format %.1f [get_property $first slack]]
+      set finish [get_full_name [get_property $first endpoint]]
+    } else {
+      set worst none
+      set finish none
+    }
+    puts $handle [format "reset %s %s %s %d %d %d %s" $corner $check $worst [dict get $kinds gate] \
+      [dict get $kinds port] [dict get $kinds other] $finish]
+  }
+}
 close $handle
 
 # WORST PATHS IN FULL
@@ -80,5 +128,8 @@ foreach corner $::env(CORNERS) {
   report_checks -corner $corner -path_delay max -group_path_count $worst_count -format end >> $paths_file
   report_checks -corner $corner -path_delay max -fields {fanout cap slew} >> $paths_file
   report_checks -corner $corner -path_delay min -group_path_count 5 -format end >> $paths_file
+  if {[llength $reset] > 0} {
+    report_checks -corner $corner -path_delay min_max -from $reset -fields {fanout cap slew} >> $paths_file
+  }
 }
 puts "timing summary in $summary_file, paths in $paths_file"
