@@ -28,9 +28,9 @@ set_load 2 [all_outputs]
 # RESET
 # i_rst_n comes from a reset synchronizer on i_clk and must reach the engine's port 300 ps
 # after the edge. The top-level tree then takes it to every unit port, clock gate and port
-# mask within another 300 ps, so every block times it from 600 ps. It gets no driving cell
-# because that tree is built by layout.
-set reset_delay 600
+# mask within another 300 ps, so a unit times it from 600 ps and dhk_top from its own port.
+# It gets no driving cell because that tree is built by layout.
+set reset_delay [expr {$::env(DESIGN_NAME) eq "dhk_top" ? 300 : 600}]
 set_input_delay -max $reset_delay -clock clk -reference_pin $reference [get_ports i_rst_n]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
 
