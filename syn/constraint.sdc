@@ -38,10 +38,30 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
 # A path that crosses a block from port to port, or that leaves its sender straight from a
 # register, gets its own split of the cycle. Each entry sets the maximum delay of one port
 # of one block, and the entries of both ends of a path are kept together so that the two
-# ends and 500 ps of wiring add up to the cycle.
+# ends and 500 ps of wiring add up to the cycle. The table is read line by line, so a line
+# that starts with # is a comment.
 set port_budgets {
+  # dhk_mkeccak_share state controls
+  # Each control reaches every bit of the 1,600-bit state, and its sender in dhk_mkeccak is
+  # a register (abs_lane_r, abs_valid_r, insert_r, slot_r) or a decode of phase_r and step_r.
+  # The sender keeps 400 or 500 ps, which make synth DESIGN=dhk_mkeccak checks with the
+  # share flattened into the unit.
+  dhk_mkeccak_share i_absorb_lane  900
+  dhk_mkeccak_share i_absorb_valid 900
+  dhk_mkeccak_share i_insert       900
+  dhk_mkeccak_share i_lane_index   900
+  dhk_mkeccak_share i_linear       1000
+  dhk_mkeccak_share i_chi          1000
 }
-foreach {block port delay} $port_budgets {
+foreach line [split $port_budgets "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string index $line 0] eq "#"} {
+    continue
+  }
+  if {[llength $line] != 3} {
+    error "port budget needs a block, a port and a delay: $line"
+  }
+  lassign $line block port delay
   if {$block ne $::env(DESIGN_NAME)} {
     continue
   }
