@@ -52,6 +52,23 @@ set port_budgets {
   dhk_mkeccak_share i_lane_index   900
   dhk_mkeccak_share i_linear       1000
   dhk_mkeccak_share i_chi          1000
+
+  # dhk_mkeccak commands into the clear of a share
+  # The command leaves registers of dhk_seq and its decode in dhk_mkeccak drives the clear of
+  # every share, which reaches the whole state.
+  dhk_seq           o_mk_cmd_valid 2000
+  dhk_seq           o_mk_cmd       2000
+  dhk_mkeccak       i_cmd_valid    1000
+  dhk_mkeccak       i_cmd          1000
+  dhk_mkeccak_share i_clear        1300
+
+  # c fields into the bound products of dhk_pams
+  # The coefficient and its valid leave registers of dhk_dma, and the destination a register
+  # of dhk_seq. The route and the mask in dhk_top take the place of wiring.
+  dhk_dma           o_coef         2000
+  dhk_dma           o_coef_valid   2000
+  dhk_seq           o_dma_dest     2000
+  dhk_pams          i_code         1000
 }
 foreach line [split $port_budgets "\n"] {
   set line [string trim $line]
