@@ -69,6 +69,38 @@ set port_budgets {
   dhk_dma           o_coef_valid   2000
   dhk_seq           o_dma_dest     2000
   dhk_pams          i_code         1000
+
+  # Dry flag, from underflow_r of dhk_rng
+  dhk_rng           o_rng_underflow 2140
+  dhk_keyslot       i_res_dry       860
+  dhk_cbd           i_res_underflow 860
+
+  # Residue lanes, from res_r of the residue sampler
+  dhk_rng           o_res          2060
+  dhk_rng_residue   o_res          2060
+  dhk_keyslot       i_res          940
+
+  # CBD residues, from res_cbd_r of the CBD sampler
+  dhk_rng           o_res_cbd      1950
+  dhk_rng_cbd       o_res_cbd      1950
+  dhk_cbd           i_res          1050
+
+  # Polynomial commands, from issue_r and poly_cmd_r of dhk_seq
+  dhk_seq           o_poly_cmd_valid 1950
+  dhk_seq           o_poly_cmd     1950
+  dhk_poly          i_cmd_valid    1050
+  dhk_poly          i_cmd          1050
+
+  # Engine control, from ctl_r of the controller in dhk_poly
+  dhk_poly_engine   i_ctl          1050
+
+  # Keyslot stop and busy
+  # The stop leaves mode_r of dhk_seq through a decode, crosses dhk_keyslot into o_busy and
+  # returns to dhk_seq, so the chain has two wiring legs and three ends to share.
+  dhk_seq           o_ks_stop      2070
+  dhk_keyslot       i_stop         930
+  dhk_keyslot       o_busy         1240
+  dhk_seq           i_ks_busy      1760
 }
 foreach line [split $port_budgets "\n"] {
   set line [string trim $line]
