@@ -71,21 +71,48 @@ their ports.
 Constraint          Value      Reason
 ==================  =========  ==================================================================
 Reference pin       CLK        Clock pin of one register of the block, see above.
-Input delay, max    1,000 ps   The sending unit may use 40 % of the cycle, the receiver 40 %,
-                               and top-level wiring the rest.
+Input delay, max    1,500 ps   The sender and the receiver of a path between two units get 40 %
+                               of the cycle each (1,000 ps), and top-level wiring 20 % (500 ps).
+Output delay, max   1,500 ps   The same split seen from the sending block.
 Input delay, min    25 ps      Just under the fastest clock-to-output of a sending flop, 30 ps
                                for DFFHQNx1 at the fast corner.
-Output delay, max   1,000 ps   Mirror of the input budget for the receiving unit.
-Output delay, min   -15 ps     An output must hold for 15 ps after the edge, which covers the
-                               8 ps hold time of a receiving flop with margin for skew.
+Output delay, min   -25 ps     An output must hold for 25 ps after the edge, which is what
+                               every receiving block assumes.
+Reset, max          600 ps     A unit port, 300 ps at dhk_top's own port (see below).
 Driving cell        BUFx2      On every data input except i_rst_n.
 Output load         2 fF       A few gate inputs in the next unit.
 ==================  =========  ==================================================================
 
+With these figures the two ends of every path between units and its wiring add up to one
+cycle, and the minimum delays of both ends meet, so a block that meets its own
+constraints also meets them when it is placed beside its neighbours. The hold margin at
+the boundary is what the receiving flop needs beyond the 25 ps (8 ps for DFFHQNx1 at the
+fast corner) less the clock skew between the two blocks, which the top level must keep
+within it.
+
+Some paths do not fit the even split. The port_budgets table of syn/constraint.sdc
+gives them their own maximum delays, one port of one block a line, with the ends of
+each path kept together under a label. Two kinds of path are listed:
+
+* A feedthrough, which crosses a block from an input to an output without a register.
+  Its sender, the feedthrough block and its receiver share the cycle with 250 ps of
+  wiring on each of the two hops.
+* A path whose sender leaves a register straight through its port, or through a short
+  decode, into a receiver with deep logic behind the port. The sender's output delay is
+  raised and the receiver's input delay lowered by the same amount.
+
+For every connection the output delay of the sender and the input delay of the
+receiver add up to at least the cycle plus the wiring (3,000 ps, or 2,750 ps for each
+hop of a feedthrough). When a sender's output delay is raised, its other receivers keep
+their default budget, which still adds up. A part of dhk_rng, dhk_mkeccak or dhk_poly
+whose sender or receiver lies in the glue of its unit is checked on that side by make
+synth of the whole unit, which flattens the part with the glue.
+
 The reset has a budget of its own. i_rst_n comes from a reset synchronizer on i_clk and
 reaches the port of the engine 300 ps after the edge. The top-level tree takes it to
-every unit port, clock gate and port mask within another 300 ps, so every block times
-i_rst_n with a maximum input delay of 600 ps. Its minimum delay is the 25 ps of the
+every unit port, clock gate and port mask within another 300 ps, so every unit times
+i_rst_n with a maximum input delay of 600 ps, and dhk_top from 300 ps at its own port,
+where the tree that synthesis built stands for the top-level tree. Its minimum delay is the 25 ps of the
 other inputs, and it gets no driving cell because layout builds the tree that feeds it.
 The reset paths are timed in three places:
 
@@ -111,8 +138,6 @@ ports that i_rst_n reaches. It fails the target on a negative reset slack at eit
 corner, on a missing figure, and when one of those endpoints has no timed path, which
 would mean that the cut reaches too far.
 
-Note that a combinational path from an input to an output of a block gets 500 ps under
-these budgets. Such feedthroughs are named below where they are the worst path.
 
 Layout plan
 -----------
