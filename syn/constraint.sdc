@@ -38,8 +38,7 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $driven_inputs
 # A path that crosses a block from port to port, or that leaves its sender straight from a
 # register, gets its own split of the cycle. Each entry sets the maximum delay of one port
 # of one block, and the entries of both ends of a path are kept together so that the two
-# ends and 500 ps of wiring add up to the cycle. The table is read line by line, so a line
-# that starts with # is a comment.
+# ends and 500 ps of wiring add up to the cycle, or 250 ps on each hop of a feedthrough.
 set port_budgets {
   # dhk_mkeccak_share state controls
   # Each control reaches every bit of the 1,600-bit state, and its sender in dhk_mkeccak is
@@ -94,34 +93,150 @@ set port_budgets {
   # Engine control, from ctl_r of the controller in dhk_poly
   dhk_poly_engine   i_ctl          1050
 
-  # Keyslot stop and busy
-  # The stop leaves mode_r of dhk_seq through a decode, crosses dhk_keyslot into o_busy and
-  # returns to dhk_seq, so the chain has two wiring legs and three ends to share.
-  dhk_seq           o_ks_stop      2070
-  dhk_keyslot       i_stop         930
-  dhk_keyslot       o_busy         1240
-  dhk_seq           i_ks_busy      1760
+  # unit_en[0] through dhk_host to the DMA clock gate
+  dhk_seq      o_unit_en[0]        1500
+  dhk_host     i_seq_dma_en        1250
+  dhk_host     o_dma_clk_en         500
+
+  # i_rst_n masks of the host ports
+  dhk_host     o_axil_awready      1250
+  dhk_host     o_axil_wready       1250
+  dhk_host     o_axil_bvalid       1250
+  dhk_host     o_axil_arready      1250
+  dhk_host     o_axil_rvalid       1250
+  dhk_host     o_irq               1250
+
+  # descriptor request address
+  dhk_host     o_desc_req_addr     1100
+  dhk_dma      i_desc_req_addr     1900
+
+  # completion request address
+  dhk_host     o_comp_req_addr     1100
+  dhk_dma      i_comp_req_addr     1900
+
+  # descriptor request through dhk_dma
+  dhk_host     o_desc_req_valid    1380
+  dhk_dma      i_desc_req_valid    1370
+  dhk_dma      o_desc_req_ready     730
+  dhk_host     i_desc_req_ready    2020
+
+  # completion request through dhk_dma
+  dhk_host     o_comp_req_valid    1690
+  dhk_dma      i_comp_req_valid    1060
+  dhk_dma      o_comp_req_ready     850
+  dhk_host     i_comp_req_ready    1900
+
+  # ring hold through dhk_dma
+  dhk_seq      o_ring_hold         1800
+  dhk_dma      i_ring_hold          950
+
+  # output stop through dhk_dma to AWVALID
+  dhk_host     o_dma_stop          2050
+  dhk_dma      i_stop               700
+  dhk_dma      o_axi_awvalid       1250
+
+  # held K through dhk_dma to WDATA
+  dhk_dma      i_key                700
+  dhk_dma      o_axi_wdata         1250
+
+  # DMA command fields
+  dhk_seq      o_dma_cmd           1900
+  dhk_dma      i_cmd               1100
+
+  # control request through dhk_seq
+  dhk_host     o_ctrl_valid        1950
+  dhk_seq      i_ctrl_valid         800
+  dhk_seq      o_unit_en[8]         500
+  dhk_seq      o_ks_abort          1250
+  dhk_keyslot  i_abort             1500
+  dhk_seq      o_rng_abort         1250
+  dhk_rng      i_abort             1500
+  dhk_seq      o_dma_cmd_valid     1250
+  dhk_dma      i_cmd_valid         1500
+  dhk_seq      o_job_ready         1250
+  dhk_host     i_job_ready         1500
+
+  # zeroize mask through dhk_seq
+  dhk_host     o_ctrl_zeroize      2050
+  dhk_seq      i_ctrl_zeroize       700
+  dhk_seq      o_ks_abort_zeroize  1250
+  dhk_keyslot  i_abort_zeroize     1500
+
+  # job and control done into dhk_host
+  dhk_seq      o_job_done           767
+  dhk_host     i_job_done          1983
+  dhk_seq      o_ctrl_done          700
+  dhk_host     i_ctrl_done         2050
+
+  # unit events through dhk_seq to the dones
+  dhk_dma      o_status            1870
+  dhk_seq      i_dma_status         880
+  dhk_dma      o_done              1850
+  dhk_seq      i_dma_done           900
+  dhk_dma      o_busy              1750
+  dhk_seq      i_dma_busy          1000
+  dhk_rng      o_es_failure        1950
+  dhk_seq      i_rng_es_failure     800
+  dhk_seq      i_rng_underflow      800
+  dhk_rng      o_done              1950
+  dhk_seq      i_rng_done           800
+  dhk_xof      o_limit             1950
+  dhk_seq      i_xof_limit          800
+  dhk_keyslot  o_kb_timeout        1950
+  dhk_seq      i_ks_kb_timeout      800
+  dhk_keyslot  o_key_done          1950
+  dhk_seq      i_ks_key_done        800
+  dhk_keyslot  o_load_done         1750
+  dhk_seq      i_ks_load_done      1000
+  dhk_seq      i_hash_valid         800
+  dhk_seq      i_hash_equal         800
+
+  # drain stop through the keyslot busy and dhk_seq
+  dhk_seq      o_ks_stop           2035
+  dhk_keyslot  i_stop               715
+  dhk_keyslot  o_busy              1423
+  dhk_seq      i_ks_busy           1327
+
+  # randomness request through dhk_seq
+  dhk_mkeccak  o_rand_req          1950
+  dhk_seq      i_mk_rand_req        800
+  dhk_seq      o_unit_en[6]         500
+  dhk_seq      o_rand_alloc        1250
+  dhk_rng      i_alloc             1500
 }
+
+# The table is read line by line, because a label line inside the braces would otherwise be
+# taken for list elements and shift every entry after it.
 foreach line [split $port_budgets "\n"] {
   set line [string trim $line]
   if {$line eq "" || [string index $line 0] eq "#"} {
     continue
   }
-  if {[llength $line] != 3} {
-    error "port budget needs a block, a port and a delay: $line"
+  if {[llength $line] != 3 || ![string is double -strict [lindex $line 2]]} {
+    error "port budget line is not block, port and delay: $line"
   }
   lassign $line block port delay
   if {$block ne $::env(DESIGN_NAME)} {
     continue
   }
-  set pins [get_ports $port]
+  set pins [get_ports -quiet $port]
   if {[llength $pins] == 0} {
     error "port budget for $block names no port $port"
   }
-  if {[get_property [lindex $pins 0] direction] eq "input"} {
-    set_input_delay -max $delay -clock clk -reference_pin $reference $pins
-  } else {
-    set_output_delay -max $delay -clock clk -reference_pin $reference $pins
+  set inputs {}
+  set outputs {}
+  foreach pin $pins {
+    if {[get_property $pin direction] eq "input"} {
+      lappend inputs $pin
+    } else {
+      lappend outputs $pin
+    }
+  }
+  if {[llength $inputs]} {
+    set_input_delay -max $delay -clock clk -reference_pin $reference $inputs
+  }
+  if {[llength $outputs]} {
+    set_output_delay -max $delay -clock clk -reference_pin $reference $outputs
   }
 }
 
