@@ -177,7 +177,7 @@ set port_budgets {
   dhk_seq      i_dma_busy          1000
   dhk_rng      o_es_failure        1950
   dhk_seq      i_rng_es_failure     800
-  dhk_seq      i_rng_underflow      800
+  dhk_seq      i_rng_underflow      860
   dhk_rng      o_done              1950
   dhk_seq      i_rng_done           800
   dhk_xof      o_limit             1950
@@ -198,11 +198,30 @@ set port_budgets {
   dhk_seq      i_ks_busy           1327
 
   # randomness request through dhk_seq
-  dhk_mkeccak  o_rand_req          1950
-  dhk_seq      i_mk_rand_req        800
-  dhk_seq      o_unit_en[6]         500
-  dhk_seq      o_rand_alloc        1250
-  dhk_rng      i_alloc             1500
+  # The request of dhk_mkeccak leaves its register, crosses dhk_seq into bit 7 of the
+  # allocation and reaches the residue buffer of dhk_rng. Every other allocation bit
+  # leaves a register of dhk_seq. A bit entry follows the bus entry it overrides.
+  dhk_mkeccak       o_rand_req     2380
+  dhk_seq           i_mk_rand_req  620
+  dhk_seq           o_unit_en[6]   500
+  dhk_seq           o_rand_alloc   1950
+  dhk_seq           o_rand_alloc[7] 1830
+  dhk_rng           i_alloc        1050
+  dhk_rng           i_alloc[7]     1170
+
+  # keystream and block counts between the parts of dhk_rng
+  # The glue of dhk_rng takes the place of wiring, and make synth DESIGN=dhk_rng times it.
+  dhk_trivium       o_stream       1200
+  dhk_trivium       i_blocks       1700
+  dhk_trivium       i_load         1800
+  dhk_rng_residue   i_chunks       1600
+  dhk_rng_cbd       i_chunks       2050
+
+  # draws into the dry tests of the parts, registered in the glue as underflow_r
+  dhk_rng_residue   i_pop          1150
+  dhk_rng_residue   o_underflow    300
+  dhk_rng_cbd       i_draw         1150
+  dhk_rng_cbd       o_underflow    300
 }
 
 # The table is read line by line, because a label line inside the braces would otherwise be
