@@ -6,9 +6,9 @@ test case that fails on the design as it stands, or a weakness found by review
 or by an assertion. Failing cases stay in the suite and are listed one per line
 as ``test:case`` in ``dv/known_issues.txt``, which keeps them from failing CI.
 
-Release 1.0 is not yet met, because ``dhk_xof`` and ``dhk_rng_cbd`` have no
-passing layout (targets and measurements below). No
-listed case shows data corruption, a hang or a masking fault.
+Release 1.0 is not yet met, because several blocks have no passing layout
+under the current port budgets (targets and measurements below). No listed
+case shows data corruption, a hang or a masking fault.
 
 Failing cases and proofs
 ------------------------
@@ -25,30 +25,48 @@ Failing cases and proofs
 Targets and measurements
 ------------------------
 
-* make pnr passes on the release sources and SDC for ``dhk_host``,
-  ``dhk_dma``, ``dhk_seq``, ``dhk_pams``, ``dhk_decode``, ``dhk_cbd``,
-  ``dhk_mkeccak_share``, ``dhk_poly_engine``, ``dhk_trivium``,
-  ``dhk_rng_consumer``, ``dhk_rng_residue`` and ``dhk_keyslot``. ``dhk_rng_cbd`` is
-  listed as a miss after two attempts that did not finish. Its best figures
-  are +24.1 ps of setup and +30.2 ps of hold slack after global routing and
-  31,581 router violations after the first pass of detailed routing. Where the
-  congestion comes from was not analysed. ``dhk_xof`` routes clean and meets
-  setup, but misses hold at the fast corner by 7.7 ps (24 endpoints) on the
-  write address of its fakeregfile macros, where clock tree synthesis and
-  the repair after global routing saw no violation, so no hold buffer was
-  placed. This was its first layout on the release sources.
-  ``dhk_rng`` (93,066 cells) and ``dhk_mkeccak`` (86,765 cells) are past
-  40,000 cells. ``dhk_mkeccak`` is laid out by one share domain
-  (``dhk_mkeccak_share``) and ``dhk_rng`` by four parts of its own RTL. About
-  24,000 cells of ``dhk_rng`` glue lie outside the parts and are timed by
-  synthesis only, and the glue of ``rtl/top`` is timed by the synthesis of
-  ``dhk_top`` only. The physical notes give every figure.
-* make synth DESIGN=dhk_rng misses setup by 55.1 ps (694 endpoints of the
-  residue buffer) on the path from ``i_alloc``, which the port budget places
-  at 1,000 ps, through the allocation flags and the chunk steering. Inside
-  ``dhk_top``, where ``i_alloc`` comes from ``dhk_seq``, the unit keeps at
-  least 529.2 ps, so the engine meets 400 MHz before placement. The glue that
-  carries this path is not laid out on its own.
+* make pnr passes under the port budgets of the sign-off commit for
+  ``dhk_host``, ``dhk_dma``, ``dhk_mkeccak_share``, ``dhk_poly_engine``,
+  ``dhk_pams``, ``dhk_decode``, ``dhk_cbd``, ``dhk_xof`` and
+  ``dhk_rng_consumer``. ``dhk_seq``, ``dhk_keyslot``, ``dhk_trivium``,
+  ``dhk_rng_residue`` and ``dhk_rng_cbd`` have not been laid out under these
+  budgets, and their layouts under the earlier budgets, which did not add up
+  across a path between units, no longer count. ``dhk_rng_cbd`` has never finished a layout
+  (best +24.1 ps of setup and +30.2 ps of hold after global routing, 31,581
+  router violations after the first pass of detailed routing, where the
+  congestion comes from was not analysed). ``dhk_keyslot`` needs up to 18.7 GB
+  in detailed routing, so it must run alone on the machine. ``dhk_rng``
+  (93,066 cells) and ``dhk_mkeccak`` (86,765 cells) are past 40,000 cells and
+  are laid out in parts. About 24,000 cells of ``dhk_rng`` glue lie outside the
+  parts and are timed by synthesis only, and the glue of ``rtl/top`` is timed
+  by the synthesis of ``dhk_top`` only.
+* make synth DESIGN=dhk_rng fails under the port budgets on two paths. The
+  feedthrough from ``i_abort`` to ``o_es_ready`` misses by 593.1 ps: the abort
+  comes from a register of ``dhk_host`` through a decode in ``dhk_seq``, and
+  ``o_es_ready`` leaves the engine, so the chain crosses three hops of
+  top-level wiring and is 77 ps longer than the cycle whatever the split. A fix
+  moves a cycle (``o_es_ready`` falling one cycle after the abort, which lets
+  the entropy port take one more word, or the abort issued a cycle earlier).
+  Bit 7 of ``i_alloc``, the request of ``dhk_mkeccak`` passed through
+  ``dhk_seq``, misses by 192.0 ps into the residue buffer. A restructure of the
+  residue write and the chunk steering, shown equal to the current logic by a
+  SAT proof of next state and outputs, and taking that bit in ``dhk_top``
+  straight from the request, would close it, but neither is made. Inside
+  ``dhk_top`` both paths meet 400 MHz before placement.
+* The thinnest budget splits before placement are ``dhk_seq`` (+14.3 ps, the
+  request of ``dhk_mkeccak`` into bit 7 of the allocation), ``dhk_mkeccak``
+  (+16.9 ps, its request register to the port) and ``dhk_rng_residue``
+  (+36.3 ps, ``i_chunks`` into the buffer). Their layouts are likely to need
+  one of the changes above. The descriptor handshake from ``dhk_host`` through
+  ``dhk_dma`` and back keeps about +220 ps at each of its three ends, and the
+  drain stop through the busy of ``dhk_keyslot`` about +246 ps, both with
+  250 ps of wiring on each hop.
+* Synthesis maps cells without a delay target. The flow reads the clock period
+  from the SDC by a text match, which finds the variable name rather than
+  2,500, so ABC gets no target. This holds for every block and for every
+  figure above.
+* make soak was not run on the sign-off commit. The random job mix runs in
+  make test on its fixed seeds (``top_random`` and ``top_random_b``).
 * make gate-top runs the netlist without delays and runs ``top_gate`` only. It
   was not run on a routed netlist.
 * The claim that every handshake is independent of keys and ciphertexts is a

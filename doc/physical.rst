@@ -195,26 +195,20 @@ is the shifter of the CBD chunks, which selects 144 bits of the keystream at any
 
 The glue is not laid out on its own. Its paths, and every path from one part through the
 glue into another, are timed by make synth DESIGN=dhk_rng, which has the parts flattened
-with the real glue between them and i_alloc at its port budget, and again in the
-synthesis of dhk_top. In the layout of a part, each port stands for the glue on its side:
+with the real glue between them, and again in the synthesis of dhk_top. In the layout of
+a part, each port stands for the glue on its side, and the port budget table gives the
+ports whose glue is long its own delay:
 
-* The keystream leaves dhk_trivium from its state through the unrolled rounds and
-  arrives about 990 ps after the edge, close to the input budget that dhk_rng_consumer
-  assumes for i_stream.
-* The block counts (i_blocks), the load flags (i_load), the draw strobes and the residue
-  count (i_pop) come from i_alloc through a few gates of glue, so they arrive somewhat
-  later than the input budget. The parts keep more than 500 ps of slack on these
-  inputs, and in make synth DESIGN=dhk_rng the whole paths keep 499.1 ps into the
-  Trivium state, 592.3 ps into the consumer registers and 324.1 ps into the CBD buffer
-  (synthesis results).
-* The residue chunks (i_chunks of dhk_rng_residue) are steered in the glue from the
-  allocation flags, so they too arrive later than the input budget. The whole path from
-  i_alloc at its budget of 1,000 ps misses by 55.1 ps in make synth DESIGN=dhk_rng, and
-  inside dhk_top it keeps at least 529.2 ps (synthesis results).
+* The keystream leaves dhk_trivium from its state through the unrolled rounds about
+  990 ps after the edge, so o_stream gets an output delay of 1,200 ps. The glue in front
+  of the CBD chunks (the shifter) is the longest, so i_chunks of dhk_rng_cbd is timed
+  from 2,050 ps and i_chunks of dhk_rng_residue from 1,600 ps.
+* The block counts (i_blocks) and load flags (i_load) of dhk_trivium come from i_alloc
+  through the block-count table of the glue, so they are timed from 1,700 and 1,800 ps.
 * dhk_rng_residue and dhk_rng_cbd each have one combinational path from port to port, the
-  draw into the dry test (i_pop and i_draw to o_underflow), which gets 500 ps. The glue
-  registers the flag in underflow_r. dhk_trivium and dhk_rng_consumer have no path from
-  port to port.
+  draw into the dry test (i_pop and i_draw to o_underflow). The glue registers the flag
+  in underflow_r one gate later, so o_underflow gets 300 ps and the draw inputs 1,150 ps.
+  dhk_trivium and dhk_rng_consumer have no path from port to port.
 
 Synthesis report
 ----------------
@@ -455,93 +449,103 @@ Results
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-make synth DESIGN=<block>, on the release sources. Setup slack is at the slow corner (WC)
-and hold slack at the fast corner (BC), both before placement, with ideal clocks and no
-wire load. The parts of dhk_poly, dhk_mkeccak and dhk_rng ran with the FILELIST of their
-unit.
+make synth DESIGN=<block>, on the sources of the sign-off commit. Setup slack is at the
+slow corner (WC) and hold slack at the fast corner (BC), both before placement, with ideal
+clocks and no wire load. The parts of dhk_poly, dhk_mkeccak and dhk_rng ran with the
+FILELIST of their unit.
 
 ==================  =======  ==========  ===========  ==========  ================================
 Block               Cells    Area (um2)  Setup WNS    Hold WNS    Worst setup path
                                          (ps)         BC (ps)
 ==================  =======  ==========  ===========  ==========  ================================
-dhk_top             395,540  69,707      529.2        1.8         Trivium state of dhk_rng into
-                                                                  its residue buffer
-dhk_poly            53,470   12,078      576.5        4.2         i_cmd into the tag register of
+dhk_top             394,563  69,658      29.3         1.6         i_axi_bvalid into the write
+                                                                  burst address of dhk_dma
+dhk_poly            53,470   12,078      526.5        4.2         i_cmd into the tag register of
                                                                   u_ctrl
-dhk_poly_engine     17,250   3,943       442.5        -17.8       i_ctl into butterfly pre stage
-dhk_mkeccak         86,765   12,231      1,015.6      30.2        i_cmd into the round constant
-dhk_mkeccak_share   20,515   2,646       1,012.5      30.6        i_absorb_lane into the state
+dhk_poly_engine     17,250   3,943       392.5        -17.8       i_ctl into butterfly pre stage
+dhk_mkeccak         86,765   12,231      16.9         20.2        request register to o_rand_req
+dhk_mkeccak_share   20,515   2,646       757.5        20.6        i_absorb_word into the state
                                                                   register
-dhk_keyslot         32,937   14,175      113.9        -0.6        i_res_dry into the dhk_ref_arith
-                                                                  output of the secret refresh
-dhk_dma             18,933   3,740       224.6        1.5         i_comp_req_valid to
-                                                                  o_comp_req_ready (feedthrough)
-dhk_rng             93,066   11,144      -55.1        30.2        i_alloc through the chunk
-                                                                  steering into the residue buffer
-dhk_trivium         10,103   1,328       509.3        32.1        state into o_stream (port)
-dhk_rng_consumer    5,415    747         1,186.2      30.5        i_load into the keyslot register
-dhk_rng_residue     14,037   1,642       265.5        30.2        i_pop to o_underflow
+dhk_keyslot         32,937   14,175      247.2        -0.6        i_stop to o_busy (feedthrough)
+dhk_dma             18,933   3,740       198.2        1.5         i_axi_bvalid into the write
+                                                                  burst address
+dhk_rng             93,066   11,144      -593.1       20.2        i_abort to o_es_ready
                                                                   (feedthrough)
-dhk_rng_cbd         29,918   3,588       209.0        30.5        i_draw to o_underflow
+dhk_trivium         10,103   1,328       309.3        32.1        state into o_stream (port)
+dhk_rng_consumer    5,415    747         686.2        20.5        i_load into the keyslot register
+dhk_rng_residue     14,037   1,643       36.3         20.2        i_chunks into the residue buffer
+dhk_rng_cbd         29,918   3,589       378.8        20.5        i_draw into the CBD buffer
+dhk_host            8,731    1,195       218.8        17.3        i_desc_req_ready into the fetch
+                                                                  count
+dhk_seq             4,739    594         14.3         14.2        i_mk_rand_req to o_rand_alloc
                                                                   (feedthrough)
-dhk_host            8,731    1,194       422.8        27.3        i_seq_dma_en to o_dma_clk_en
-                                                                  (feedthrough)
-dhk_seq             4,739    594         108.5        24.2        i_dma_status to o_job_done
-                                                                  (feedthrough)
-dhk_xof             26,226   4,141       1,055.8      1.8         i_cmd into the ek block register
-dhk_cbd             21,880   2,984       318.7        30.2        i_res_underflow into the refresh
-                                                                  of the second B2A multiply
-dhk_pams            18,375   2,997       575.9        30.2        i_code into the interval bound
+dhk_xof             26,226   4,141       441.0        1.8         limit register to o_limit
+dhk_cbd             21,880   2,984       387.3        20.2        i_lane into the lane buffer
+dhk_pams            18,375   2,997       575.9        20.2        i_code into the interval bound
                                                                   products of the lane
-dhk_decode          11,535   2,047       1,056.4      29.4        valid pipeline of the lane to
+dhk_decode          11,535   2,047       556.4        20.2        valid pipeline of the lane to
                                                                   o_busy (port)
 ==================  =======  ==========  ===========  ==========  ================================
 
 Every row except dhk_rng passes the synthesis report. dhk_rng alone misses setup by
-55.1 ps (TNS -19,840.1 ps over 694 endpoints, all in the residue buffer), on the path from
-i_alloc, which the port budget places at 1,000 ps, through the allocation flags and the
-chunk steering into the residue buffer. Inside dhk_top, where i_alloc comes from dhk_seq,
-the worst path of u_rng is the Trivium state into the residue buffer with +529.2 ps, so
-the whole engine meets 400 MHz and the miss is one of the block budget only. It is listed
-in the known issues.
+593.1 ps on its feedthrough from i_abort to o_es_ready. The abort comes from dhk_host
+through a decode in dhk_seq, and o_es_ready leaves the engine for the entropy source, so
+the chain crosses three hops of top-level wiring before the 1,500 ps that the engine's
+own port leaves outside. Its logic takes about 330 ps (200 ps in dhk_host, 34 ps in
+dhk_seq and 93 ps in dhk_rng), and with 250 ps on each hop the chain is 77 ps longer than
+the cycle, so no split of the budgets closes it. The path from i_alloc into the residue
+buffer misses as well, by 192.0 ps on bit 7 (991 endpoints). That bit is the request of
+dhk_mkeccak passed through dhk_seq, so it arrives at 1,170 ps, and the allocation flags
+and the chunk steering behind it take more than the 1,330 ps left. Inside dhk_top both
+paths meet 400 MHz (below), so these are misses of the block budget, listed in the known
+issues.
+
+The thinnest passing figures are those of dhk_seq (14.3 ps, the feedthrough of the
+dhk_mkeccak request into bit 7 of the allocation) and dhk_mkeccak (16.9 ps, its request
+register into the port, which the budget gives 120 ps). Each is a budget split of a
+chain whose logic fits the cycle with margin, not a deep path.
 
 The whole engine holds 49,148 registers, every one reached by the clock, and 46 macros
 (26 fakeregfile_64x64, 18 fakeram7_256x32, one fakeram7_2048x39 and one
-fakeram_256x128). Its setup TNS is zero, its hold WNS at the slow corner is 33.8 ps, and
-its setup WNS at the fast corner is 1,031.4 ps. The gadget check passed with 281
+fakeram_256x128). Its setup TNS is zero, its hold WNS at the slow corner is 24.6 ps, and
+its setup WNS at the fast corner is 512.4 ps. The gadget check passed with 281
 dhk_hpc2_and, one dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12
 dhk_share_gate instances in both views, and all nine share gates of the three unmask
-points in the netlist. The synthesis step of make synth DESIGN=dhk_top took 43 minutes
-with ORFS_CORES=2 and a peak of 1.9 GB.
+points in the netlist. make synth DESIGN=dhk_top took 41 minutes with ORFS_CORES=2 and a
+peak of 2.5 GB.
+
+The ports of dhk_top get the same budgets as those of a unit, so the worst paths of the
+whole engine now start at its own inputs. The thinnest is i_axi_bvalid into the address
+register of the write burst (+29.3 ps), which the AXI fabric drives with 1,000 ps of its
+own logic in front of the port.
 
 Worst setup slack of each unit inside dhk_top at the slow corner:
 
 ===============  ===========  =========  ==========================================================
 Unit             Slack (ps)   Endpoints  Worst path
 ===============  ===========  =========  ==========================================================
-u_rng            529.2        6,039      Trivium state into the residue buffer
-u_dma            532.6        2,149      i_axi_awready into the write burst address
-u_host           724.5        1,368      AXI-Lite write address into the owed abort flag
-u_poly           751.5        6,072      unmask enable into the unmasked coefficient
-u_cbd            818.2        2,738      B2A output into the high sum register
-port             838.8        1,038      write order of dhk_dma to o_axi_wdata
-u_keyslot        848.4        6,509      refresh step into the dhk_ref_arith output
-u_pams           1,018.8      3,689      interval bound into the scaled product
-u_decode         1,111.3      3,197      delayed lane input into the low product
+u_dma            29.3         2,149      i_axi_bvalid into the write burst address
+u_host           213.4        1,368      AXI-Lite write address into the owed abort flag
+port             302.3        1,040      write order of dhk_dma to o_axi_wdata
+u_rng            476.4        6,039      i_es_valid into the Trivium state
+u_keyslot        650.6        6,509      i_kb_ready into the key register
+u_poly           734.3        6,072      unmask enable into the unmasked coefficient
+u_cbd            783.5        2,738      B2A output into the high sum register
+u_pams           1,011.2      3,689      interval bound into the scaled product
+u_decode         1,049.0      3,197      delayed lane input into the high product
 ===============  ===========  =========  ==========================================================
 
-u_seq (1,238.2 ps over 504 endpoints), u_xof (1,386.4 ps over 3,332) and u_mkeccak
-(1,471.5 ps over 12,277) follow. Every other endpoint (the clock-gate enables and the glue
-modules of dhk_top) has more than 1,000 ps of slack. The least is the enable of the dhk_dma clock gate with 1,080.9 ps,
-from the retire pointer of dhk_host.
+u_seq (1,209.4 ps over 504 endpoints), u_xof (1,231.7 ps over 3,332) and u_mkeccak
+(1,517.2 ps over 12,277) follow. Every other endpoint (the clock-gate enables and the glue
+modules of dhk_top) has more than 1,200 ps of slack. The least is the enable of the
+dhk_dma clock gate with 1,240.1 ps.
 
 No endpoint of dhk_top is unconstrained. i_rst_n is timed into the test enables of the
 ten clock gates and into the 797 output bits that it masks. Its worst setup slack at the
-slow corner is 9.6 ps, into the key-bus shares (o_kb_share0 and the others), where the
+slow corner is 309.6 ps, into the key-bus shares (o_kb_share0 and the others), where the
 buffer tree that synthesis built takes 337 ps through seven BUFx2 levels before the mask
-gate. Its worst hold slack at the fast corner is 12.2 ps, into o_axi_bready. The test
-enables keep 1,495.2 ps of setup slack at the slow corner and 164.9 ps of hold slack at
-the fast corner.
+gate. Its worst hold slack at the fast corner is 12.2 ps, into o_axi_bready. Both
+figures cover the test enables, which are not the worst endpoint at either corner.
 
 The worst hold slack at the fast corner of dhk_top is on the address pins of the
 fakeregfile macros in the XOF output buffer, which need 50 ps of hold. The negative hold
@@ -552,22 +556,17 @@ controller. The -0.6 ps of dhk_keyslot is on the write-data pins of its public R
 
 Notes on the unit rows:
 
-* dhk_keyslot has its worst path from the dry flag i_res_dry, which the port budget lets
-  arrive at 1,000 ps. In dhk_top the flag comes from the register underflow_r of dhk_rng,
-  and the worst path of u_keyslot starts at the refresh step. The gadget check found one
-  dhk_ref_arith, one dhk_keyslot_ref_bool and six dhk_share_gate in both views.
-* In make synth DESIGN=dhk_rng the worst path into each part, by the unit of its
-  endpoint, keeps 499.1 ps into the Trivium state, 592.3 ps into the consumer registers
-  and 324.1 ps into the CBD buffer, all from i_alloc. Alone, the parts keep 1,042.0 ps
-  from i_blocks into the Trivium state, 627.5 ps from i_pop into the residue buffer and
-  528.8 ps from i_draw into the CBD buffer.
-* dhk_seq holds 503 registers. Its worst path is the feedthrough from i_dma_status to
-  o_job_done, which gets 500 ps as a path from port to port.
+* dhk_keyslot has its worst path in the feedthrough from i_stop to o_busy, which the stop
+  chain of dhk_seq shares with it. The dry flag i_res_dry, timed from 860 ps, keeps
+  +253.9 ps. The gadget check found one dhk_ref_arith, one dhk_keyslot_ref_bool and six
+  dhk_share_gate in both views.
+* dhk_seq holds 503 registers. Its worst path is the feedthrough from i_mk_rand_req to
+  bit 7 of o_rand_alloc, which gets the 50 ps that the chain from dhk_mkeccak into the
+  residue buffer of dhk_rng leaves it.
 * dhk_mkeccak holds 12,285 registers, every one reached by the clock. Its gadget check
   found 200 dhk_hpc2_and and three dhk_share_gate in both views, and the three share gates
   of the rho unmask point in the netlist.
-* Every unit synthesis took between 25 s (dhk_rng_consumer) and 10 minutes (dhk_rng) on
-  one core, with a peak of at most 0.8 GB.
+* Every unit synthesis ran on one core, with a peak of at most 0.8 GB.
 
 Netlist check results
 ~~~~~~~~~~~~~~~~~~~~~
@@ -591,18 +590,19 @@ dhk_host          make synth        0             0        0             fail, n
 dhk_dma           make synth        0             0        0             fail, nothing to check
 ================  ================  ============  =======  ============  ==========================
 
-Every row ran on the netlist of the block's row in the synthesis table.
+Every row ran on a netlist synthesized from the sign-off RTL, with the cell count of the
+block's row in the synthesis table.
 
 On dhk_top all four checks pass. Its 1,159 random bits are the consumer registers of
 u_rng, and each is driven by one register inside u_rng and reaches one pin of one gadget.
 Checks B and C traced 768 output share bits and the outputs of the 289 gadgets, with
-126,673 to 127,557 cells in the input cone of each output share and 59,800 to 60,123
+127,101 to 127,753 cells in the input cone of each output share and 59,476 to 59,934
 cells in the forward cone of each share. Share 2 has 361 source bits against 397 for
 shares 0 and 1, because the first multiply of each of the three B2A converters in dhk_cbd
 has a two-share output. The elaborated RTL and the netlist both hold 281 dhk_hpc2_and, one
 dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12 dhk_share_gate
-instances. The check took 105 s with a peak of 3.6 GB, and on the units between 3 s (dhk_seq) and 33 s
-(dhk_mkeccak) with a peak of at most 0.9 GB.
+instances. The check took 76 s with a peak of 3.6 GB, and on the units between 3 s
+(dhk_decode) and 18 s (dhk_mkeccak) with a peak of at most 0.9 GB.
 
 In the units, dhk_pams passed with 117 random bits on i_rand, 768 output share bits on
 o_key and 563 source bits in each share (i_coef, i_key_prime, i_key_bar and the 39 gadget
@@ -644,10 +644,11 @@ Layout results
 ~~~~~~~~~~~~~~
 
 make pnr DESIGN=<block>. The figures come from syn/pnr_check.tcl on the final database
-with extracted parasitics. Every row also has a minimum and a maximum delay on every port
-bit, no unconstrained endpoint and zero setup and hold TNS at both corners. The dhk_rng
-parts ran with FILELIST=dhk_rng and dhk_poly_engine with FILELIST=dhk_poly. Run times are
-wall times, and the cores used are given with them.
+with extracted parasitics, timed under the constraints of the sign-off commit. Every row
+also has a minimum and a maximum delay on every port bit, no unconstrained endpoint and
+zero setup and hold TNS at both corners. dhk_mkeccak_share ran with FILELIST=dhk_mkeccak,
+dhk_poly_engine with FILELIST=dhk_poly and dhk_rng_consumer with FILELIST=dhk_rng.
+Run times are wall times, with the cores used.
 
 .. list-table::
    :header-rows: 1
@@ -663,179 +664,134 @@ wall times, and the cores used are given with them.
      - DRC
      - run time, peak memory
    * - dhk_host
-     - 9,356
-     - 42.0 %
+     - 9,364
+     - 42.1 %
      - 56.6
-     - 262.1, 377.0
-     - 53.7, 37.5
+     - 105.2, 329.9
+     - 58.9, 34.0
      - 0
      - 0
-     - 23 min on 2 cores, 3.6 GB
+     - 12 min on 4 cores, 4.1 GB
    * - dhk_mkeccak_share
-     - 20,706
-     - 40.6 %
+     - 20,689
+     - 40.5 %
      - 83.3
-     - 332.7, 855.6
-     - 96.5, 38.6
+     - 474.8, 787.1
+     - 86.7, 30.5
      - 0
      - 0
-     - 108 min on 2 cores, 7.6 GB
-   * - dhk_dma
-     - 20,150
-     - 41.2 %
-     - 99.1
-     - 115.2, 309.1
-     - 58.9, 38.1
-     - 0
-     - 0
-     - 61 min on 2 cores, 6.9 GB
-   * - dhk_seq
-     - 4,980
-     - 41.3 %
-     - 40.5
-     - 53.3, 295.7
-     - 16.6, 13.1
-     - 0
-     - 0
-     - 30 min on 2 cores, 2.3 GB
+     - 55 min on 3 cores, 8.0 GB
    * - dhk_pams
-     - 20,871
-     - 43.2 %
+     - 20,901
+     - 43.3 %
      - 88.6
-     - 378.7, 997.3
-     - 34.0, 23.0
+     - 386.2, 656.7
+     - 36.3, 24.1
      - 0
      - 0
-     - 31 min on 4 cores, 7.8 GB
+     - 26 min on 4 cores, 7.9 GB
    * - dhk_decode
-     - 13,161
+     - 13,202
      - 43.3 %
      - 73.5
-     - 832.2, 1,167.2
-     - 37.5, 21.1
+     - 399.8, 724.5
+     - 37.4, 25.3
      - 0
      - 0
-     - 16 min on 4 cores, 5.5 GB
-   * - dhk_trivium
-     - 10,861
-     - 41.3 %
-     - about 60
-     - 165.4, 891.6
-     - 45.3, 32.8
-     - 0
-     - 0
-     - 78 min on 4 cores, 5.2 GB
-   * - dhk_rng_consumer
-     - 7,026
-     - 47.0 %
-     - 45
-     - 667.3, 1,118.3
-     - 82.6, 47.1
-     - 0
-     - 0
-     - 33 min on 4 cores, 3.3 GB
-   * - dhk_rng_residue
-     - 13,566
-     - 39.4 %
-     - 66
-     - 77.7, 287.0
-     - 43.7, 32.9
-     - 0
-     - 0
-     - 88 min on 4 cores, 5.2 GB
-   * - dhk_poly_engine
-     - 18,253
-     - 40.7 %
-     - about 100
-     - 181.3, 887.8
-     - 40.7, 8.2
-     - 0
-     - 0
-     - about 73 min on 4 cores, 7.1 GB
+     - 24 min on 3 cores, 5.2 GB
    * - dhk_cbd
-     - 22,274
+     - 22,273
      - 40.9 %
      - 88.4
-     - 64.4, 835.6
-     - 38.0, 24.2
+     - 163.8, 559.7
+     - 42.1, 27.9
      - 0
      - 0
-     - 31 min on 4 cores, 7.8 GB
-   * - dhk_keyslot
-     - 37,463
-     - 41 %
-     - 191.3
-     - 49.2, 407.7
-     - 54.7, 11.0
+     - 23 min on 4 cores, 7.7 GB
+   * - dhk_xof
+     - 26,333
+     - 40.5 %
+     - 103.9
+     - 292.6, 480.9
+     - 40.4, 6.8
      - 0
      - 0
-     - 62 min on 3 cores to global routing, then 36 min on 7 cores, 18.7 GB
-   * - dhk_xof (fails hold at BC)
-     - 26,279
-     - 41 %
-     - about 104
-     - 593.8, 1,011.3
-     - 30.7, -7.7
+     - 60 min on 3 cores, 9.4 GB
+   * - dhk_dma
+     - 20,154
+     - 41.2 %
+     - 99.1
+     - 104.5, 296.0
+     - 47.1, 30.4
      - 0
      - 0
-     - 125 min on 3 cores, 9.3 GB
+     - 45 min on 4 cores, 7.6 GB
+   * - dhk_poly_engine
+     - 18,338
+     - 40.7 %
+     - 101.8
+     - 150.3, 845.8
+     - 44.7, 24.5
+     - 0
+     - 0
+     - 44 min on 4 cores, 7.3 GB
+   * - dhk_rng_consumer
+     - 7,030
+     - 47.0 %
+     - 45.2
+     - 280.2, 634.6
+     - 80.4, 34.8
+     - 0
+     - 0
+     - 10 min on 4 cores, 3.3 GB
 
 Instances are counted without fill cells, and every die is square. Every row ran on the
-RTL of the release and the current SDC. For dhk_host, dhk_dma, dhk_seq, dhk_pams,
-dhk_decode, dhk_cbd, dhk_keyslot and dhk_xof the files were those of the release. For the dhk_rng parts,
-dhk_poly_engine and dhk_mkeccak_share, the files of the modules inside each block differed
-from the release in comments only (dhk_rng_consumer and dhk_rng_residue), and dhk_pkg
-lacked one constant (STATUS_FAULT_BIT) that these blocks do not read. Their file lists
-also held older versions of modules outside the block (dhk_rng, dhk_poly, dhk_poly_ctrl
-and dhk_mkeccak), which the layout of a part does not include.
+RTL of the sign-off commit. dhk_rng_consumer ran under the constraints of the sign-off
+commit. The other blocks ran while the port budget table was still being filled, so each
+routed block was timed again with the sign-off constraints read onto its final database
+(written back out in the form the flow writes, which the port check reads). Only dhk_xof
+changed, because its o_limit got an entry of 1,950 ps after its layout. Under that entry
+its setup WNS at BC is 480.9 ps instead of 609.2 ps, and the row gives the new figure.
+Every other figure of every row is the same under both.
 
-dhk_rng_cbd has no finished layout. Its best figures are +24.1 ps of setup and +30.2 ps
-of hold slack on 29,252 instances after global routing, and 31,581 violations after the
-first pass of detailed routing (43 minutes on 2 cores). Where its congestion comes from
-was not analysed.
+The hold repair of the flow works to a margin of 20 ps (HOLD_SLACK_MARGIN in
+syn/config.mk). dhk_xof keeps the least hold slack at the fast corner, +6.8 ps, on the path
+from the write-address register wr_addr_r into waddr_in of a fakeregfile_64x64 macro,
+which needs 50 ps of hold. The parasitics of the detailed route take part of the margin
+that the repair after global routing left on that path.
 
-dhk_xof routes clean and meets setup at both corners, but misses hold at the fast corner
-by 7.7 ps (TNS -108.1 ps, 24 endpoints). The worst path runs from the write-address
-register wr_addr_r into waddr_in of a fakeregfile_64x64 macro of the output buffer, which
-needs 50 ps of hold. Clock tree synthesis and the repair after global routing saw no hold
-violation there, so no hold buffer was placed, and the miss appears only with the
-parasitics of the detailed route. Detailed routing took 94 of the 125 minutes (8,706,
-1,554, 1,165, 34, 1 and 0 violations after its passes).
-
-dhk_keyslot holds 19 macros (18 fakeram7_256x32 and one fakeram7_2048x39). Its detailed
-routing peaks at 18.7 GB on 7 cores, and the run on 3 cores was stopped at 12.9 GB by the
-memory of the machine while another layout ran, so detailed routing and the steps after it
-were run again from the global route of that run.
+These blocks have no layout under the current constraints: dhk_seq (started, not
+finished when the figures were taken), dhk_keyslot, dhk_trivium, dhk_rng_residue and
+dhk_rng_cbd. Their earlier layouts ran under port budgets that did not add up, so their
+figures no longer stand. dhk_rng_cbd never finished a layout (best +24.1 ps of setup and
++30.2 ps of hold after global routing, 31,581 router violations after the first pass of
+detailed routing). dhk_keyslot needed up to 18.7 GB in detailed routing on 7 cores, so it
+is laid out alone on the machine.
 
 Worst setup path at WC of each layout:
 
 =================  ==========================================================================
 Block              Worst setup path at WC
 =================  ==========================================================================
-dhk_host           i_rst_n to o_axil_arready (feedthrough)
-dhk_dma            i_comp_req_valid to o_comp_req_ready (feedthrough)
-dhk_mkeccak_share  i_absorb_lane into the state register
-dhk_seq            i_dma_status through the stop decision to o_job_done (feedthrough)
-dhk_pams           i_code into the interval bound products of the lane (u_lane.prod_lo_r)
-dhk_decode         i_cmd_valid into the message register
-dhk_trivium        state into o_stream
-dhk_rng_consumer   i_load into the dhk_pams register
-dhk_rng_residue    i_pop through the dry test to o_underflow (feedthrough)
-dhk_poly_engine    i_ctl into the pre-stage register of a butterfly (u_bf0.pre_a_r)
-dhk_cbd            i_res_underflow into the refresh of the second B2A multiply
+dhk_host           i_axil_awaddr into the owed abort flag (abort_owed_r)
+dhk_mkeccak_share  i_linear into the state register
+dhk_pams           i_code into the interval bound products of the lane (u_lane.prod_hi_r)
+dhk_decode         valid pipeline of the lane to o_busy
+dhk_cbd            i_lane_valid into the lane buffer
 dhk_xof            i_cmd into the ek block register
-dhk_keyslot        i_res_dry into the output of the secret refresh (u_secret.u_refresh)
+dhk_dma            i_axi_bvalid into the write burst address
+dhk_poly_engine    i_ctl into the pre-stage register of a butterfly (u_bf1.pre_a_r)
+dhk_rng_consumer   i_load into the dhk_mkeccak register
 =================  ==========================================================================
 
-On the current SDC only dhk_poly_engine needed hold buffers in clock tree synthesis (45).
-dhk_host (763 ports) and dhk_rng_consumer (1,682
-port bits on 1,820 pin slots of its edge) are limited by their pins rather than their
-cells.
+dhk_host (763 ports) and dhk_rng_consumer (1,682 port bits) are limited by their pins
+rather than their cells.
 
 Gate-level reset results
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-make gate-reset DESIGN=<block>, on the netlist of the block's row in the synthesis table.
+make gate-reset DESIGN=<block>, on a netlist synthesized from the sign-off RTL, with the
+cell count of the block's row in the synthesis table.
 Known bits are known in all nine sampled cycles. Held bits are data bits that were unknown
 while their valid was low.
 
@@ -861,11 +817,10 @@ dhk_top           961 of 1,090 (37 outputs), 129    pass
 ================  ================================  ==========================
 
 make gate-reset with GATE_NETLIST naming the routed 6_final.v gives the same result on
-dhk_dma (228 of 613 known, 385 held), dhk_xof (6 of 274 known, 268 held) and dhk_keyslot
-(1,245 of 1,245 known). In every
+dhk_dma (228 of 613 known, 385 held) and dhk_xof (6 of 274 known, 268 held). In every
 block, every valid is known from the last reset cycle on, and so is every other output
-outside the pair table. The unit runs took between 3 s (dhk_seq) and 21 s (dhk_mkeccak)
-with a peak of at most 1.0 GB, and the dhk_top run 77 s with a peak of 4.1 GB.
+outside the pair table. The unit runs took between 1 s (dhk_seq) and 13 s (dhk_rng)
+with a peak of at most 1.0 GB, and the dhk_top run 50 s with a peak of 4.1 GB.
 
 * The held bits of dhk_host are o_job (121 bits) and the tag, slot and opcode fields of
   o_comp_req_data (22 bits), which are read from the job queue entries (queue_job_r). The
@@ -886,15 +841,16 @@ with a peak of at most 1.0 GB, and the dhk_top run 77 s with a peak of 4.1 GB.
 Gate-level top test results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-make gate-top on the netlist of the dhk_top row of the synthesis table:
+make gate-top on a netlist of dhk_top synthesized from the sign-off RTL, equal to that of
+the dhk_top row of the synthesis table but for the source paths in its attributes:
 
 =======================  ========================================================================
 Figure                   Result
 =======================  ========================================================================
-Generic cells            963,364, flops included, besides the ten clock gates and the 46 macros
-Flatten (Yosys)          140 s, 4.9 GB
-Build (Verilator, C++)   439 s, 5.1 GB (55 s elaboration, 254 s conversion)
-Run of top_gate          8.4 s, 27 MB
+Generic cells            939,794, flops included, besides the ten clock gates and the 46 macros
+Flatten (Yosys)          98 s, 5.0 GB
+Build (Verilator, C++)   328 s, 5.0 GB (37 s elaboration, 163 s conversion)
+Run of top_gate          2.8 s, 27 MB
 Checks                   694, all passed
 K against the model      equal
 Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the interrupt
@@ -903,10 +859,9 @@ Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the 
 Not run
 -------
 
-* A finished layout of dhk_rng_cbd, and a layout of dhk_xof that meets hold at the fast
-  corner.
-* make gate-reset of the routed netlist of a block other than dhk_dma, dhk_xof and
-  dhk_keyslot.
+* Layouts under the current constraints of dhk_seq, dhk_keyslot, dhk_trivium,
+  dhk_rng_residue and dhk_rng_cbd.
+* make gate-reset of the routed netlist of a block other than dhk_dma and dhk_xof.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
   netlist.
 * top_gate built alone against the RTL model (main.cpp and top_gate.cpp linked without the
