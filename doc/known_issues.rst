@@ -28,10 +28,15 @@ Targets and measurements
 * make pnr passes under the port budgets of the sign-off commit for
   ``dhk_host``, ``dhk_dma``, ``dhk_mkeccak_share``, ``dhk_poly_engine``,
   ``dhk_pams``, ``dhk_decode``, ``dhk_cbd``, ``dhk_xof`` and
-  ``dhk_rng_consumer``. ``dhk_seq``, ``dhk_keyslot``, ``dhk_trivium``,
-  ``dhk_rng_residue`` and ``dhk_rng_cbd`` have not been laid out under these
-  budgets, and their layouts under the earlier budgets, which did not add up
-  across a path between units, no longer count. ``dhk_rng_cbd`` has never finished a layout
+  ``dhk_rng_consumer``. ``dhk_seq`` routes clean but misses setup at the
+  slow corner by 5.2 ps (one endpoint) on its feedthrough from
+  ``i_mk_rand_req`` to bit 7 of ``o_rand_alloc``, which the budgets give
+  50 ps, on its first layout under these budgets. Taking that bit in
+  ``dhk_top`` straight from the request of ``dhk_mkeccak`` would remove the
+  feedthrough. ``dhk_keyslot``, ``dhk_trivium``, ``dhk_rng_residue`` and
+  ``dhk_rng_cbd`` have not been laid out under these budgets, and their
+  layouts under the earlier budgets, which did not add up across a path
+  between units, no longer count. ``dhk_rng_cbd`` has never finished a layout
   (best +24.1 ps of setup and +30.2 ps of hold after global routing, 31,581
   router violations after the first pass of detailed routing, where the
   congestion comes from was not analysed). ``dhk_keyslot`` needs up to 18.7 GB
@@ -56,8 +61,9 @@ Targets and measurements
 * The thinnest budget splits before placement are ``dhk_seq`` (+14.3 ps, the
   request of ``dhk_mkeccak`` into bit 7 of the allocation), ``dhk_mkeccak``
   (+16.9 ps, its request register to the port) and ``dhk_rng_residue``
-  (+36.3 ps, ``i_chunks`` into the buffer). Their layouts are likely to need
-  one of the changes above. The descriptor handshake from ``dhk_host`` through
+  (+36.3 ps, ``i_chunks`` into the buffer). The layout of ``dhk_seq`` misses
+  on exactly that path, and the other two are likely to need one of the
+  changes above. The descriptor handshake from ``dhk_host`` through
   ``dhk_dma`` and back keeps about +220 ps at each of its three ends, and the
   drain stop through the busy of ``dhk_keyslot`` about +246 ps, both with
   250 ps of wiring on each hop.

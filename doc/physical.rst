@@ -744,10 +744,19 @@ Run times are wall times, with the cores used.
      - 0
      - 0
      - 10 min on 4 cores, 3.3 GB
+   * - dhk_seq (fails setup at WC)
+     - 4,994
+     - 41.3 %
+     - 40.5
+     - -5.2, 24.6
+     - 42.3, 23.5
+     - 0
+     - 0
+     - 15 min on 4 cores, 3.3 GB
 
 Instances are counted without fill cells, and every die is square. Every row ran on the
-RTL of the sign-off commit. dhk_rng_consumer ran under the constraints of the sign-off
-commit. The other blocks ran while the port budget table was still being filled, so each
+RTL of the sign-off commit. dhk_rng_consumer and dhk_seq ran under the constraints of the
+sign-off commit. The other blocks ran while the port budget table was still being filled, so each
 routed block was timed again with the sign-off constraints read onto its final database
 (written back out in the form the flow writes, which the port check reads). Only dhk_xof
 changed, because its o_limit got an entry of 1,950 ps after its layout. Under that entry
@@ -760,9 +769,15 @@ from the write-address register wr_addr_r into waddr_in of a fakeregfile_64x64 m
 which needs 50 ps of hold. The parasitics of the detailed route take part of the margin
 that the repair after global routing left on that path.
 
-These blocks have no layout under the current constraints: dhk_seq (started, not
-finished when the figures were taken), dhk_keyslot, dhk_trivium, dhk_rng_residue and
-dhk_rng_cbd. Their earlier layouts ran under port budgets that did not add up, so their
+dhk_seq routes clean but misses setup at the slow corner by 5.2 ps (TNS -5.2 ps, one
+endpoint) on its feedthrough from i_mk_rand_req to bit 7 of o_rand_alloc. The budgets
+give that feedthrough 50 ps, the margin that the chain from the request register of
+dhk_mkeccak into the residue buffer of dhk_rng leaves, and the routed path takes about
+55 ps.
+This was its first layout under the current constraints.
+
+These blocks have no layout under the current constraints: dhk_keyslot, dhk_trivium,
+dhk_rng_residue and dhk_rng_cbd. Their earlier layouts ran under port budgets that did not add up, so their
 figures no longer stand. dhk_rng_cbd never finished a layout (best +24.1 ps of setup and
 +30.2 ps of hold after global routing, 31,581 router violations after the first pass of
 detailed routing). dhk_keyslot needed up to 18.7 GB in detailed routing on 7 cores, so it
@@ -782,6 +797,7 @@ dhk_xof            i_cmd into the ek block register
 dhk_dma            i_axi_bvalid into the write burst address
 dhk_poly_engine    i_ctl into the pre-stage register of a butterfly (u_bf1.pre_a_r)
 dhk_rng_consumer   i_load into the dhk_mkeccak register
+dhk_seq            i_mk_rand_req to bit 7 of o_rand_alloc (feedthrough)
 =================  ==========================================================================
 
 dhk_host (763 ports) and dhk_rng_consumer (1,682 port bits) are limited by their pins
@@ -859,8 +875,8 @@ Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the 
 Not run
 -------
 
-* Layouts under the current constraints of dhk_seq, dhk_keyslot, dhk_trivium,
-  dhk_rng_residue and dhk_rng_cbd.
+* Layouts under the current constraints of dhk_keyslot, dhk_trivium, dhk_rng_residue
+  and dhk_rng_cbd, and a second layout of dhk_seq.
 * make gate-reset of the routed netlist of a block other than dhk_dma and dhk_xof.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
   netlist.

@@ -125,9 +125,9 @@ and gate-level runs pass on the sign-off commit 9189274. Layout is what is
 missing. The port budgets of `syn/constraint.sdc` add up to one cycle on
 every path between units except two that `dhk_rng` misses when synthesized
 alone, although the whole engine meets 400 MHz. Under these budgets
-`make pnr` passes for nine blocks. The other five have not been laid out
-under them, and `dhk_rng_cbd` has never finished a layout (see the known
-issues).
+`make pnr` passes for nine blocks, `dhk_seq` misses setup by 5.2 ps on its
+first layout, the other four have not been laid out under them, and
+`dhk_rng_cbd` has never finished a layout (see the known issues).
 
 ## Measured results
 
@@ -193,7 +193,8 @@ timed under its constraints. The physical notes give every figure.
 | netlist query on `dhk_top`: random-bit fan-out (A), output-share cones (B), share cones of every cell (C), gadget count (D) | pass | pass (1,159 random bits, 289 gadgets, 9 unmask gates); each check fails on a netlist copy with a fault aimed at it | `make netlist-check DESIGN=dhk_top` |
 | netlist query per unit | pass | pass on `dhk_keyslot`, `dhk_cbd`, `dhk_mkeccak`, `dhk_decode`, `dhk_pams`; `dhk_poly` passes B to D; `dhk_rng`, `dhk_xof`, `dhk_seq`, `dhk_host` and `dhk_dma` have nothing to check (listed) | `make netlist-check` |
 | layout under the port budgets of the sign-off commit: unrouted nets, router DRC, setup and hold WNS at WC and BC | routed, no DRC, no negative slack, every block | pass for `dhk_host` (0, 0, setup +105.2 and +329.9 ps, hold +58.9 and +34.0 ps); `dhk_dma` (0, 0, setup +104.5 and +296.0 ps, hold +47.1 and +30.4 ps); `dhk_mkeccak_share` (0, 0, setup +474.8 and +787.1 ps, hold +86.7 and +30.5 ps); `dhk_poly_engine` (0, 0, setup +150.3 and +845.8 ps, hold +44.7 and +24.5 ps); `dhk_pams` (0, 0, setup +386.2 and +656.7 ps, hold +36.3 and +24.1 ps); `dhk_decode` (0, 0, setup +399.8 and +724.5 ps, hold +37.4 and +25.3 ps); `dhk_cbd` (0, 0, setup +163.8 and +559.7 ps, hold +42.1 and +27.9 ps); `dhk_xof` (0, 0, setup +292.6 and +480.9 ps, hold +40.4 and +6.8 ps); `dhk_rng_consumer` (0, 0, setup +280.2 and +634.6 ps, hold +80.4 and +34.8 ps) | `make pnr DESIGN=<block>` |
-| layout of `dhk_seq`, `dhk_keyslot`, `dhk_trivium`, `dhk_rng_residue` and `dhk_rng_cbd` | as above | not run under the current budgets (listed) | `make pnr DESIGN=<block>` |
+| layout of `dhk_seq`, the same figures | as above | not met: 0, 0, setup -5.2 and +24.6 ps, hold +42.3 and +23.5 ps (listed) | `make pnr DESIGN=dhk_seq` |
+| layout of `dhk_keyslot`, `dhk_trivium`, `dhk_rng_residue` and `dhk_rng_cbd` | as above | not run under the current budgets (listed) | `make pnr DESIGN=<block>` |
 | control outputs known after reset from X, data outputs known or under a low valid | every block | every unit and `dhk_top` on the synthesized netlist, and `dhk_dma` and `dhk_xof` on the routed netlist | `make gate-reset` |
 | top-level test on the synthesized netlist | K equal to the model | equal (694 checks, 13,786 cycles) | `make gate-top` |
 
