@@ -171,7 +171,7 @@ timed under its constraints. The physical notes give every figure.
 | lane gadgets and fresh bits a coefficient | at most 40 and 120 | 39 and 117 (decoder 38 and 114) | `make test` (`lane`, `pams`, `decode`) |
 | masked Keccak-f, cycles and fresh bits a permutation | | 264 and 115,200 | `make test` (`mkeccak`) |
 | NTT, inverse NTT and product, cycles | | 460, 460 and 273 | `make test` (`poly_engine`) |
-| tests | all pass or listed | TESTCOUNT passed, 0 failed, none listed | `make test` |
+| tests | all pass or listed | 3,304 passed, 0 failed, none listed | `make test` |
 | line and branch coverage of `rtl/` | 90% | 99.9% of lines (1,815 of 1,817), 99.8% of branches (1,214 of 1,216) | `make test` |
 | test-plan cover points hit | all | 113 of 113 | `make test` |
 | lane and message decoding proofs | proved | proved in composed parts (`lane` tasks `compare`, `stages`, `decode`; lemmas `lane_error`, `lane_window`, `lane_interval`); the single end-to-end property is undecided in 900 s and kept in `dv/formal/long` | `make formal` |
@@ -184,7 +184,7 @@ timed under its constraints. The physical notes give every figure.
 | `dhk_host` abort: every descriptor taken before an abort completes as ABORTED | proved | proved unbounded by k-induction at depth 4 | `make formal` (`host_abort` task `wrap`) |
 | all proofs of `make formal` | proved | 34 of 34 proved (every task and lemma) | `make formal` |
 | mutants of 30 drawn | at most 2 waived | 27 killed (M24 proved equivalent by eqy), 2 waived as equivalent (M17, M18), 0 survived, 0 unusable; deliberate test bugs 8 of 8 caught | `make mutants` |
-| `.ci/run` on eight cores | 30 minutes | CIPENDING | `.ci/run` (`make ci`) |
+| `.ci/run` on eight cores | 30 minutes | 10 minutes 3 s on a clean clone with an empty HOME, with a layout running on the machine; the mutant stage took 1,084 CPU-s and the top-level test runs 986 CPU-s | `.ci/run` (`make ci`) |
 | setup slack at the slow corner, 400 MHz, before placement | no negative | `dhk_top` +29.3 ps; every unit and part alone positive except `dhk_rng`, -593.1 ps under its port budgets (listed) | `make synth DESIGN=<block>` |
 | hold slack at the fast corner, before placement | | `dhk_top` +1.6 ps | `make synth DESIGN=dhk_top` |
 | `i_rst_n` into the ten clock-gate test enables and the 797 output bits it masks, before placement | no negative | `dhk_top` setup +309.6 ps at WC, hold +12.2 ps at BC | `make synth DESIGN=dhk_top` |
