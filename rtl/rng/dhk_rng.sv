@@ -109,12 +109,13 @@ module dhk_rng
   assign cmd_slip = i_cmd_valid && !idle && i_cmd.op != RNG_CLEAR;
   assign reseed_done = fill && cycle_r == 6'(FILL_CYCLES - 1);
   assign draw_abort = i_abort && (state_r == ST_RESEED || state_r == ST_SECRET);
-  // Ready is gated with the reset so that no word is taken before the state is known, and
-  // with the abort so that an aborted job takes no further word.
-  assign o_es_ready = i_rst_n && !i_abort && ((state_r == ST_RESEED) || (state_r == ST_SECRET));
+  // Ready is gated with the reset so that no word is taken before the state is known. It
+  // leaves the abort out, so that the abort request reaches no output port: a word offered
+  // in the cycle of the abort transfers and is dropped, as is an error flag in that cycle.
+  assign o_es_ready = i_rst_n && ((state_r == ST_RESEED) || (state_r == ST_SECRET));
   // The port is synchronous, and an error cycle takes no word whatever i_es_valid shows
-  assign es_error = o_es_ready && i_es_error;
-  assign es_take = o_es_ready && i_es_valid && !i_es_error;
+  assign es_error = o_es_ready && !i_abort && i_es_error;
+  assign es_take = o_es_ready && !i_abort && i_es_valid && !i_es_error;
   assign reseed_last = (state_r == ST_RESEED) && es_take &&
       (word_r == WORD_COUNT_W'(RESEED_WORDS - 1));
   assign load = reseed_last && !clear;

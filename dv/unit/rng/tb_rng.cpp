@@ -202,8 +202,9 @@ void reset_in_fill(Bench& b) {
 
 // ABORT IN A STALLED DRAW
 // A job that stops on an abort holds i_abort high while the source stalls. A reseed or a
-// secret draw, also one accepted under the abort, must end with its done, take no word and
-// leave the seed shares zero, and the next reseed must give the stream of its own words.
+// secret draw, also one accepted under the abort, must end with its done and leave the seed
+// shares zero, and the next reseed must give the stream of its own words. Ready stays up in
+// the cycle of the abort, and the word or error flag offered in it is dropped.
 bool seeds_zero(Bench& b) {
   bool zero = true;
   for (int i = 0; i < 24; ++i) zero = zero && b.top.o_seed[i] == 0 && b.top.o_seed_second[i] == 0;
@@ -236,11 +237,13 @@ void abort_in_draw(Bench& b) {
 
       b.top.i_abort = 1;
       b.top.i_es_valid = 1;
+      b.top.i_es_error = op == secret;
       b.top.i_es_data = static_cast<uint32_t>(b.rng());
       b.top.eval();
-      TB_CHECK(!b.top.o_es_ready, "command %d: entropy word taken beside the abort", op);
+      TB_CHECK(b.top.o_es_ready, "command %d: ready fell with the abort", op);
       b.step();
       b.top.i_es_valid = 0;
+      b.top.i_es_error = 0;
       TB_CHECK(b.top.o_done && !b.top.o_busy, "command %d did not end on the abort", op);
       TB_CHECK(!b.top.o_es_failure && !b.top.o_seed_valid, "command %d: failure or seed flag after the abort", op);
       TB_CHECK(seeds_zero(b), "command %d: seed shares left after the abort", op);
