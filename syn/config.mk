@@ -39,6 +39,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION      ?= 40
 export PLACE_DENSITY         ?= 0.60
+
+# Every entry of the CBD buffer of dhk_rng_cbd can be written from every ranked chunk, and
+# that crossbar leaves tens of thousands of violations in detailed routing at 40 %.
+ifeq ($(DESIGN),dhk_rng_cbd)
+export CORE_UTILIZATION       = 25
+export PLACE_DENSITY          = 0.45
+endif
 export MACRO_PLACE_HALO       = 2 2
 
 # TIMING REPAIR
