@@ -69,7 +69,9 @@ testbench of their own.
        residues below q, and long runs in which neither buffer runs dry.
        ``abort_in_draw`` raises ``i_abort`` in a stalled reseed, secret draw
        and pair draw, and with each command accepted under it, and expects
-       the done in the next cycle with no word taken and zero seed shares.
+       the done in the next cycle with zero seed shares, ready low from then
+       on, and the word (or, in the secret draw, the error flag) offered
+       beside the abort dropped.
    * - ``rng_reject``
      - RNG_UNDERFLOW with both chunk buses forced to reject every chunk
        through Verilator forceable signals. A full general buffer lasts 27

@@ -130,16 +130,18 @@ share and the first word of the next in consecutive transfers. The seeds stay on
 and o_seed_second until the next RNG_SECRET or RNG_CLEAR.
 
 The entropy port is synchronous to i_clk and has no synchronizer. i_es_error is read in
-every cycle with o_es_ready high, with or without a word on offer. In such a cycle no word
-is taken, and in the next cycle o_done and o_es_failure are high and o_es_ready is low. A
-secret draw clears all three seed shares at the error. The assertion a_es_error_ends_draw
-checks the next cycle.
+every cycle with o_es_ready high and i_abort low, with or without a word on offer. In such a
+cycle no word is taken, and in the next cycle o_done and o_es_failure are high and
+o_es_ready is low. A secret draw clears all three seed shares at the error. The assertion
+a_es_error_ends_draw checks the next cycle.
 
 i_abort comes from o_rng_abort of dhk_seq and is high while a job stops on an abort or a
-soft reset. o_es_ready is low in every cycle with i_abort high, so an aborted job takes no
-further entropy word. An RNG_RESEED or RNG_SECRET that sees i_abort ends in that cycle, and
-in the next cycle o_done is high, o_es_failure is unchanged, and the partial reseed value
-and all seed shares are zero. The instances keep their state, but an aborted reseed leaves
+soft reset. An RNG_RESEED or RNG_SECRET that sees i_abort ends in that cycle, and in the next
+cycle o_done is high, o_es_failure is unchanged, o_es_ready is low, and the partial reseed
+value and all seed shares are zero. o_es_ready does not depend on i_abort, because the abort
+request already crosses dhk_host and dhk_seq within the cycle and would leave no time for the
+entropy source. A word offered in the cycle of the abort therefore transfers and is dropped,
+and an error flag in that cycle is ignored. The instances keep their state, but an aborted reseed leaves
 the seeded flag clear, so a draw from that state would be refused. The sequencer stops at
 the barrier after the wait, before any draw, and then issues RNG_CLEAR. Without this a
 stalled entropy source would hold the aborted job until it delivered again. The assertion
