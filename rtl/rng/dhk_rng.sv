@@ -86,6 +86,7 @@ module dhk_rng
   logic pair_r;  // SECRET of two seeds
   logic seeded_r;  // the instances hold the state of a completed reseed
   logic fault_r;
+  logic abort_r;  // i_abort in the cycle before
 
   logic cmd_accept;
   logic clear;
@@ -109,10 +110,11 @@ module dhk_rng
   assign cmd_slip = i_cmd_valid && !idle && i_cmd.op != RNG_CLEAR;
   assign reseed_done = fill && cycle_r == 6'(FILL_CYCLES - 1);
   assign draw_abort = i_abort && (state_r == ST_RESEED || state_r == ST_SECRET);
-  // Ready is gated with the reset so that no word is taken before the state is known. It
-  // leaves the abort out, so that the abort request reaches no output port: a word offered
-  // in the cycle of the abort transfers and is dropped, as is an error flag in that cycle.
-  assign o_es_ready = i_rst_n && ((state_r == ST_RESEED) || (state_r == ST_SECRET));
+  // Ready is gated with the reset so that no word is taken before the state is known. The
+  // abort request crosses dhk_host and dhk_seq within its cycle, so ready sees it a cycle
+  // late. A word offered in the first cycle of an abort transfers and is dropped, as is an
+  // error flag in that cycle, and a draw accepted under the abort never raises ready.
+  assign o_es_ready = i_rst_n && !abort_r && ((state_r == ST_RESEED) || (state_r == ST_SECRET));
   // The port is synchronous, and an error cycle takes no word whatever i_es_valid shows
   assign es_error = o_es_ready && !i_abort && i_es_error;
   assign es_take = o_es_ready && !i_abort && i_es_valid && !i_es_error;
@@ -207,6 +209,7 @@ module dhk_rng
       done_r <= 1'b0;
       es_failure_r <= 1'b0;
       seed_valid_r <= 1'b0;
+      abort_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
       word_r <= word_nxt;
@@ -214,6 +217,7 @@ module dhk_rng
       done_r <= done_nxt;
       es_failure_r <= es_failure_nxt;
       seed_valid_r <= seed_valid_nxt;
+      abort_r <= i_abort;
     end
   end
 

@@ -204,7 +204,8 @@ void reset_in_fill(Bench& b) {
 // A job that stops on an abort holds i_abort high while the source stalls. A reseed or a
 // secret draw, also one accepted under the abort, must end with its done and leave the seed
 // shares zero, and the next reseed must give the stream of its own words. Ready stays up in
-// the cycle of the abort, and the word or error flag offered in it is dropped.
+// the first cycle of the abort, and the word or error flag offered in it is dropped. A
+// command accepted under the abort never raises ready.
 bool seeds_zero(Bench& b) {
   bool zero = true;
   for (int i = 0; i < 24; ++i) zero = zero && b.top.o_seed[i] == 0 && b.top.o_seed_second[i] == 0;
@@ -240,7 +241,8 @@ void abort_in_draw(Bench& b) {
       b.top.i_es_error = op == secret;
       b.top.i_es_data = static_cast<uint32_t>(b.rng());
       b.top.eval();
-      TB_CHECK(b.top.o_es_ready, "command %d: ready fell with the abort", op);
+      TB_CHECK(b.top.o_es_ready == !under_abort, "command %d: ready %s beside the abort", op,
+               under_abort ? "raised" : "fell");
       b.step();
       b.top.i_es_valid = 0;
       b.top.i_es_error = 0;
