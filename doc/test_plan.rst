@@ -69,9 +69,11 @@ testbench of their own.
        residues below q, and long runs in which neither buffer runs dry.
        ``abort_in_draw`` raises ``i_abort`` in a stalled reseed, secret draw
        and pair draw, and with each command accepted under it, and expects
-       the done in the next cycle with zero seed shares, ready low from then
-       on, and the word (or, in the secret draw, the error flag) offered
-       beside the abort dropped.
+       the done in the next cycle with zero seed shares and ready low from
+       then on. In a running draw ready stays up in the first cycle of the
+       abort and the word (or, in the secret draw, the error flag) offered
+       beside it is dropped. A command accepted under the abort never raises
+       ready.
    * - ``rng_reject``
      - RNG_UNDERFLOW with both chunk buses forced to reject every chunk
        through Verilator forceable signals. A full general buffer lasts 27

@@ -138,10 +138,11 @@ a_es_error_ends_draw checks the next cycle.
 i_abort comes from o_rng_abort of dhk_seq and is high while a job stops on an abort or a
 soft reset. An RNG_RESEED or RNG_SECRET that sees i_abort ends in that cycle, and in the next
 cycle o_done is high, o_es_failure is unchanged, o_es_ready is low, and the partial reseed
-value and all seed shares are zero. o_es_ready does not depend on i_abort, because the abort
-request already crosses dhk_host and dhk_seq within the cycle and would leave no time for the
-entropy source. A word offered in the cycle of the abort therefore transfers and is dropped,
-and an error flag in that cycle is ignored. The instances keep their state, but an aborted reseed leaves
+value and all seed shares are zero. o_es_ready takes the abort from a register (abort_r),
+because the abort request already crosses dhk_host and dhk_seq within its cycle and would
+leave no time for the entropy source. A word offered in the first cycle of an abort therefore
+transfers and is dropped, and an error flag in that cycle is ignored. A command accepted
+while i_abort is high never raises o_es_ready. The instances keep their state, but an aborted reseed leaves
 the seeded flag clear, so a draw from that state would be refused. The sequencer stops at
 the barrier after the wait, before any draw, and then issues RNG_CLEAR. Without this a
 stalled entropy source would hold the aborted job until it delivered again. The assertion
