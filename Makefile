@@ -81,9 +81,9 @@ TOP_COVER_POINTS += $(wildcard dv/sva/*.sv)
 
 # The top-level simulator and tests take longest, so they start first, the longest tests ahead in
 # order of their CPU time. The case matrices of top_faults, top_stops, top_meet, top_kstop,
-# top_kbstop and top_kfault run in parts, so that no part outlasts the long tests.
+# top_kbstop, top_kfault and top_esstop run in parts, so that no part outlasts the long tests.
 LONG_TESTS := top_share_pairs top_random top_random_b top_reset
-SHARDED_TESTS := top_faults top_stops top_meet top_kstop top_kbstop top_kfault
+SHARDED_TESTS := top_faults top_stops top_meet top_kstop top_kbstop top_kfault top_esstop
 TOP_RUNS := $(addprefix top/,$(filter $(TOP_TESTS),$(LONG_TESTS))) \
 	$(foreach part,0 1 2 3,top/top_faults+shard=$(part)/4) \
 	$(foreach part,0 1 2 3 4 5 6 7,top/top_stops+shard=$(part)/8) \
@@ -91,6 +91,7 @@ TOP_RUNS := $(addprefix top/,$(filter $(TOP_TESTS),$(LONG_TESTS))) \
 	$(foreach part,0 1 2 3,top/top_kstop+shard=$(part)/4) \
 	$(foreach part,0 1,top/top_kbstop+shard=$(part)/2) \
 	$(foreach part,0 1 2,top/top_kfault+shard=$(part)/3) \
+	$(foreach part,0 1,top/top_esstop+shard=$(part)/2) \
 	$(addprefix top/,$(filter-out $(SHARDED_TESTS) $(LONG_TESTS),$(TOP_TESTS)))
 UNIT_RUNS := $(UNIT_TESTS) $(addprefix model/,$(MODEL_TESTS))
 TEST_SIMS := $(BUILD)/top/sim $(UNIT_TESTS:%=$(BUILD)/unit/%/sim) $(MODEL_TESTS:%=$(BUILD)/model/%)

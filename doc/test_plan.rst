@@ -202,6 +202,12 @@ own in ``dv/known_issues.txt`` while the rest of the test still counts.
        DECAPS and ENCAPS to the record burst, at every set, with K and the
        record decided by the cycle of the FATAL event, then a soft reset and
        a DECAPS against the model (see `Internal fault at the K burst`_).
+   * - ``top_esstop``
+     - An abort and a soft reset in every cycle from 3 cycles before the first
+       entropy word of an ML-KEM-512 KEYGEN to 3 cycles after its last, and
+       around the word runs of an ML-KEM-512 ENCAPS, with no word once the
+       job has stopped, the target slot zeroized, and the same job again
+       against the model (see `Entropy stop sweep`_).
    * - ``top_shares``
      - Chi-square test that each single share of s-hat, m', the CBD outputs
        and K is uniform for a fixed secret over many refreshes (see
@@ -1259,6 +1265,53 @@ R - 3 and R - 2). The three parts hold 729 cases and take 20 to 27 CPU
 seconds each. The K
 burst is written exactly when T is A or later, and the record is written with
 status OK exactly when T is R - 1 or later, at every set.
+
+Entropy stop sweep
+------------------
+
+``top_esstop`` stops a job in the part of its load phase where it takes
+entropy. It runs on the bench of the K burst sweep, with the source offering
+a word in every cycle, and sweeps an ML-KEM-512 KEYGEN into slot 0, which
+holds a key beforehand, and an ML-KEM-512 ENCAPS. The second job of each pair
+is a DECAPS of the empty slot 3, still queued at the stop, which ends in
+SLOT_EMPTY when it runs and takes no entropy.
+
+The unstopped run gives E, the cycle of the first entropy word, the cycles of
+the others and the cycle in which the valid bit of the KEYGEN target
+(``o_slot_valid`` of ``dhk_keyslot``) falls. Both programs take their ten
+reseed words in the ten cycles from E. KEYGEN takes its 50 seed words from
+E + 59 and ENCAPS its 26 from E + 157. Every
+cycle T from E - 3 to 3 cycles after the last word is a case for the abort and
+one for the soft reset (``keygen512_abort_E+57``). In the pause of ENCAPS
+between its two runs of words, only every eighth cycle more than 3 cycles
+from a word is a case, which keeps the test under three minutes of CPU time.
+Every case checks:
+
+* both handshakes of the CTRL write in cycle T,
+* for an abort, two ABORTED records and IRQ_STATUS.DONE and ERROR, and the
+  first record's AWVALID within the stop bound of the program (1,503 cycles
+  for KEYGEN-512 and 1,136 for ENCAPS-512),
+* for a soft reset, no record, STATUS.BUSY low, the four ring counts at zero
+  and IRQ_STATUS clear,
+* no write burst other than the records, no byte of ek, c or K written, and
+  no key-bus offer,
+* no more entropy words than the job takes unstopped, none before T when T
+  is before E, all of them before T when T is after the last word, and no
+  word and no cycle with ``o_es_ready`` high from the first AWVALID of the
+  ABORTED record, or from the STATUS read that finds BUSY low after a soft
+  reset, up to the doorbell of the next job,
+* every ``dhk_poly`` bank word and the outputs listed under
+  `Forced entropy errors`_ at zero once the engine is idle,
+* the KEYGEN target zeroized and empty when T is at or after the fall of its
+  valid bit in the unstopped run, and kept or zeroized before that, every
+  other slot unchanged word for word, and STATUS.SLOT_VALID in agreement,
+* the same job again with fresh entropy under an OK record, with all its
+  words taken, checked against the model with the words it took (ek and the
+  slot of KEYGEN, c and K of ENCAPS).
+
+The words a stopped job takes from T on are printed with each case. The two
+parts, one per program, run 230 and 130 stops and take about 95 and 60 CPU
+seconds.
 
 Unit faults
 -----------

@@ -32,7 +32,7 @@ constexpr uint64_t STOP_LIMIT = 20000;  // cycles from the stop to its records o
 constexpr int BEFORE_K = 12;            // first stop, cycles ahead of the first AWVALID of the K burst
 constexpr uint8_t OUT_FILL = 0xA5;
 
-enum class Op { ENCAPS, DECAPS };
+enum class Op { ENCAPS, DECAPS, KEYGEN };
 enum class Stop { ABORT, SOFT_RESET, FAULT, EACH_CTRL };  // EACH_CTRL: abort and soft reset at every point
 
 struct Sweep {
@@ -41,7 +41,8 @@ struct Sweep {
   Stop stop;
 
   std::string name() const {
-    std::string program = std::string(op == Op::ENCAPS ? "encaps" : "decaps") + size_name(pset);
+    const char* opcode = op == Op::ENCAPS ? "encaps" : op == Op::DECAPS ? "decaps" : "keygen";
+    std::string program = std::string(opcode) + size_name(pset);
     return stop == Stop::EACH_CTRL ? program : program + "_" + stop_name();
   }
 
@@ -62,7 +63,8 @@ inline std::vector<Sweep> sweeps_of(std::initializer_list<Stop> stops) {
 }
 
 // A stop cycle relative to the origin of the sweep in the unstopped run, A for the first
-// AWVALID of the K burst or O for the first cycle of the key-bus offer
+// AWVALID of the K burst, O for the first cycle of the key-bus offer or E for the first entropy
+// word
 inline std::string point_name(const Sweep& sweep, char origin, long offset) {
   char text[16];
   std::snprintf(text, sizeof text, "_%c%+ld", origin, offset);
@@ -110,6 +112,9 @@ struct Profile {
   uint64_t k_burst = 0;   // A
   uint64_t offer = 0;     // O, key-bus sweep
   uint64_t record = 0;    // R
+  uint64_t entropy_first = 0, entropy_last = 0;  // E and the last entropy word, entropy sweep
+  uint64_t pause_from = 0, pause_to = 0;         // words around the longest pause, entropy sweep
+  uint64_t slot_clear = 0;                       // target valid bit low, entropy sweep of KEYGEN
   int passed = 0;
 };
 
