@@ -201,14 +201,15 @@ set port_budgets {
   # The request of dhk_mkeccak leaves its register, crosses dhk_seq into bit 7 of the
   # allocation and reaches the residue buffer of dhk_rng: 120 ps in dhk_mkeccak, 250 ps of
   # wiring, 80 ps in dhk_seq, 250 ps of wiring and 1,800 ps in dhk_rng. Every other
-  # allocation bit leaves a register of dhk_seq. A bit entry follows the bus entry it
+  # allocation bit leaves a register of dhk_seq through the OR of its windows in 400 ps,
+  # and the chunk steering of dhk_rng gets 1,600 ps. A bit entry follows the bus entry it
   # overrides.
   dhk_mkeccak       o_rand_req     2380
   dhk_seq           i_mk_rand_req  370
   dhk_seq           o_unit_en[6]   500
-  dhk_seq           o_rand_alloc   1950
+  dhk_seq           o_rand_alloc   2100
   dhk_seq           o_rand_alloc[7] 2050
-  dhk_rng           i_alloc        1050
+  dhk_rng           i_alloc        900
   dhk_rng           i_alloc[7]     700
 
   # keystream and block counts between the parts of dhk_rng
