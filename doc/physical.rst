@@ -449,16 +449,16 @@ Results
 Synthesis results
 ~~~~~~~~~~~~~~~~~
 
-make synth DESIGN=<block>, on the sources of the sign-off commit. Setup slack is at the
-slow corner (WC) and hold slack at the fast corner (BC), both before placement, with ideal
-clocks and no wire load. The parts of dhk_poly, dhk_mkeccak and dhk_rng ran with the
+make synth DESIGN=<block>, on the sources of the sign-off commit for each block. Setup
+slack is at the slow corner (WC) and hold slack at the fast corner (BC), both before
+placement, with ideal clocks and no wire load. The parts of dhk_poly, dhk_mkeccak and dhk_rng ran with the
 FILELIST of their unit.
 
 ==================  =======  ==========  ===========  ==========  ================================
 Block               Cells    Area (um2)  Setup WNS    Hold WNS    Worst setup path
                                          (ps)         BC (ps)
 ==================  =======  ==========  ===========  ==========  ================================
-dhk_top             394,563  69,658      29.3         1.6         i_axi_bvalid into the write
+dhk_top             394,933  69,629      55.0         1.5         i_axi_bvalid into the write
                                                                   burst address of dhk_dma
 dhk_poly            53,470   12,078      526.5        4.2         i_cmd into the tag register of
                                                                   u_ctrl
@@ -469,15 +469,15 @@ dhk_mkeccak_share   20,515   2,646       757.5        20.6        i_absorb_word 
 dhk_keyslot         32,937   14,175      247.2        -0.6        i_stop to o_busy (feedthrough)
 dhk_dma             18,933   3,740       198.2        1.5         i_axi_bvalid into the write
                                                                   burst address
-dhk_rng             93,066   11,144      -593.1       20.2        i_abort to o_es_ready
-                                                                  (feedthrough)
+dhk_rng             94,908   11,262      128.1        20.2        i_alloc into the residue
+                                                                  buffer
 dhk_trivium         10,103   1,328       309.3        32.1        state into o_stream (port)
 dhk_rng_consumer    5,415    747         686.2        20.5        i_load into the keyslot register
 dhk_rng_residue     14,037   1,643       36.3         20.2        i_chunks into the residue buffer
 dhk_rng_cbd         29,918   3,589       378.8        20.5        i_draw into the CBD buffer
 dhk_host            8,731    1,195       218.8        17.3        i_desc_req_ready into the fetch
                                                                   count
-dhk_seq             4,739    594         14.3         14.2        i_mk_rand_req to o_rand_alloc
+dhk_seq             4,739    594         44.3         14.2        i_mk_rand_req to o_rand_alloc
                                                                   (feedthrough)
 dhk_xof             26,226   4,141       441.0        1.8         limit register to o_limit
 dhk_cbd             21,880   2,984       387.3        20.2        i_lane into the lane buffer
@@ -487,36 +487,30 @@ dhk_decode          11,535   2,047       556.4        20.2        valid pipeline
                                                                   o_busy (port)
 ==================  =======  ==========  ===========  ==========  ================================
 
-Every row except dhk_rng passes the synthesis report. dhk_rng alone misses setup by
-593.1 ps on its feedthrough from i_abort to o_es_ready. The abort comes from dhk_host
-through a decode in dhk_seq, and o_es_ready leaves the engine for the entropy source, so
-the chain crosses three hops of top-level wiring before the 1,500 ps that the engine's
-own port leaves outside. Its logic takes about 330 ps (200 ps in dhk_host, 34 ps in
-dhk_seq and 93 ps in dhk_rng), and with 250 ps on each hop the chain is 77 ps longer than
-the cycle, so no split of the budgets closes it. The path from i_alloc into the residue
-buffer misses as well, by 192.0 ps on bit 7 (991 endpoints). That bit is the request of
-dhk_mkeccak passed through dhk_seq, so it arrives at 1,170 ps, and the allocation flags
-and the chunk steering behind it take more than the 1,330 ps left. Inside dhk_top both
-paths meet 400 MHz (below), so these are misses of the block budget, listed in the known
-issues.
+Every row passes the synthesis report. The worst path of dhk_rng runs from the allocation
+bits that leave registers of dhk_seq through the chunk steering into the residue buffer,
+in the 1,600 ps that the budget gives it. Bit 7 of the allocation is the request of
+dhk_mkeccak passed through dhk_seq, which arrives at 700 ps and leaves 1,800 ps. o_es_ready
+takes the abort from a register of dhk_rng, so the abort request of dhk_host ends at
+registers of dhk_rng and never reaches the entropy port in its own cycle.
 
-The thinnest passing figures are those of dhk_seq (14.3 ps, the feedthrough of the
-dhk_mkeccak request into bit 7 of the allocation) and dhk_mkeccak (16.9 ps, its request
-register into the port, which the budget gives 120 ps). Each is a budget split of a
-chain whose logic fits the cycle with margin, not a deep path.
+The thinnest figures are those of dhk_mkeccak (16.9 ps, its request register into the
+port, which the budget gives 120 ps) and dhk_seq (44.3 ps, the feedthrough of that request
+into bit 7 of the allocation in 80 ps). Each is a budget split of a chain whose logic fits
+the cycle with margin, not a deep path.
 
-The whole engine holds 49,148 registers, every one reached by the clock, and 46 macros
+The whole engine holds 49,149 registers, every one reached by the clock, and 46 macros
 (26 fakeregfile_64x64, 18 fakeram7_256x32, one fakeram7_2048x39 and one
 fakeram_256x128). Its setup TNS is zero, its hold WNS at the slow corner is 24.6 ps, and
-its setup WNS at the fast corner is 512.4 ps. The gadget check passed with 281
+its setup WNS at the fast corner is 510.5 ps. The gadget check passed with 281
 dhk_hpc2_and, one dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12
 dhk_share_gate instances in both views, and all nine share gates of the three unmask
-points in the netlist. make synth DESIGN=dhk_top took 41 minutes with ORFS_CORES=2 and a
-peak of 2.5 GB.
+points in the netlist. make synth DESIGN=dhk_top took 21 minutes with ORFS_CORES=2 and a
+peak of 2.4 GB.
 
 The ports of dhk_top get the same budgets as those of a unit, so the worst paths of the
-whole engine now start at its own inputs. The thinnest is i_axi_bvalid into the address
-register of the write burst (+29.3 ps), which the AXI fabric drives with 1,000 ps of its
+whole engine start at its own inputs. The thinnest is i_axi_bvalid into the address
+register of the write burst (+55.0 ps), which the AXI fabric drives with 1,000 ps of its
 own logic in front of the port.
 
 Worst setup slack of each unit inside dhk_top at the slow corner:
@@ -524,26 +518,26 @@ Worst setup slack of each unit inside dhk_top at the slow corner:
 ===============  ===========  =========  ==========================================================
 Unit             Slack (ps)   Endpoints  Worst path
 ===============  ===========  =========  ==========================================================
-u_dma            29.3         2,149      i_axi_bvalid into the write burst address
-u_host           213.4        1,368      AXI-Lite write address into the owed abort flag
+u_dma            55.0         2,149      i_axi_bvalid into the write burst address
+u_host           205.0        1,368      AXI-Lite write address into the owed abort flag
 port             302.3        1,040      write order of dhk_dma to o_axi_wdata
-u_rng            476.4        6,039      i_es_valid into the Trivium state
-u_keyslot        650.6        6,509      i_kb_ready into the key register
-u_poly           734.3        6,072      unmask enable into the unmasked coefficient
-u_cbd            783.5        2,738      B2A output into the high sum register
-u_pams           1,011.2      3,689      interval bound into the scaled product
-u_decode         1,049.0      3,197      delayed lane input into the high product
+u_rng            503.0        6,040      i_es_error into the second seed register
+u_keyslot        631.4        6,509      i_kb_ready into the key register
+u_poly           802.6        6,072      unmask enable into the unmasked coefficient
+u_cbd            841.2        2,738      B2A output into the high sum register
+u_pams           1,004.8      3,689      interval bound into the scaled product
+u_decode         1,051.5      3,197      delayed lane input into the high product
 ===============  ===========  =========  ==========================================================
 
-u_seq (1,209.4 ps over 504 endpoints), u_xof (1,231.7 ps over 3,332) and u_mkeccak
-(1,517.2 ps over 12,277) follow. Every other endpoint (the clock-gate enables and the glue
+u_xof (1,242.4 ps over 3,332 endpoints), u_seq (1,265.7 ps over 504) and u_mkeccak
+(1,471.7 ps over 12,277) follow. Every other endpoint (the clock-gate enables and the glue
 modules of dhk_top) has more than 1,200 ps of slack. The least is the enable of the
-dhk_dma clock gate with 1,240.1 ps.
+dhk_dma clock gate with 1,294.7 ps.
 
 No endpoint of dhk_top is unconstrained. i_rst_n is timed into the test enables of the
 ten clock gates and into the 797 output bits that it masks. Its worst setup slack at the
-slow corner is 309.6 ps, into the key-bus shares (o_kb_share0 and the others), where the
-buffer tree that synthesis built takes 337 ps through seven BUFx2 levels before the mask
+slow corner is 304.7 ps, into the key-bus shares (o_kb_share2 and the others), where the
+buffer tree that synthesis built takes 342 ps through seven BUFx2 levels before the mask
 gate. Its worst hold slack at the fast corner is 12.2 ps, into o_axi_bready. Both
 figures cover the test enables, which are not the worst endpoint at either corner.
 
@@ -561,8 +555,8 @@ Notes on the unit rows:
   +253.9 ps. The gadget check found one dhk_ref_arith, one dhk_keyslot_ref_bool and six
   dhk_share_gate in both views.
 * dhk_seq holds 503 registers. Its worst path is the feedthrough from i_mk_rand_req to
-  bit 7 of o_rand_alloc, which gets the 50 ps that the chain from dhk_mkeccak into the
-  residue buffer of dhk_rng leaves it.
+  bit 7 of o_rand_alloc, which the chain from dhk_mkeccak into the residue buffer of
+  dhk_rng gives 80 ps.
 * dhk_mkeccak holds 12,285 registers, every one reached by the clock. Its gadget check
   found 200 dhk_hpc2_and and three dhk_share_gate in both views, and the three share gates
   of the rho unmask point in the netlist.
@@ -596,12 +590,12 @@ block's row in the synthesis table.
 On dhk_top all four checks pass. Its 1,159 random bits are the consumer registers of
 u_rng, and each is driven by one register inside u_rng and reaches one pin of one gadget.
 Checks B and C traced 768 output share bits and the outputs of the 289 gadgets, with
-127,101 to 127,753 cells in the input cone of each output share and 59,476 to 59,934
+125,818 to 126,574 cells in the input cone of each output share and 59,541 to 59,750
 cells in the forward cone of each share. Share 2 has 361 source bits against 397 for
 shares 0 and 1, because the first multiply of each of the three B2A converters in dhk_cbd
 has a two-share output. The elaborated RTL and the netlist both hold 281 dhk_hpc2_and, one
 dhk_ref_arith, six dhk_mul_arith, one dhk_keyslot_ref_bool and 12 dhk_share_gate
-instances. The check took 76 s with a peak of 3.6 GB, and on the units between 3 s
+instances. The check took 74 s with a peak of 3.6 GB, and on the units between 3 s
 (dhk_decode) and 18 s (dhk_mkeccak) with a peak of at most 0.9 GB.
 
 In the units, dhk_pams passed with 117 random bits on i_rand, 768 output share bits on
@@ -836,7 +830,7 @@ make gate-reset with GATE_NETLIST naming the routed 6_final.v gives the same res
 dhk_dma (228 of 613 known, 385 held) and dhk_xof (6 of 274 known, 268 held). In every
 block, every valid is known from the last reset cycle on, and so is every other output
 outside the pair table. The unit runs took between 1 s (dhk_seq) and 13 s (dhk_rng)
-with a peak of at most 1.0 GB, and the dhk_top run 50 s with a peak of 4.1 GB.
+with a peak of at most 1.0 GB, and the dhk_top run 49 s with a peak of 4.1 GB.
 
 * The held bits of dhk_host are o_job (121 bits) and the tag, slot and opcode fields of
   o_comp_req_data (22 bits), which are read from the job queue entries (queue_job_r). The
@@ -857,16 +851,15 @@ with a peak of at most 1.0 GB, and the dhk_top run 50 s with a peak of 4.1 GB.
 Gate-level top test results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-make gate-top on a netlist of dhk_top synthesized from the sign-off RTL, equal to that of
-the dhk_top row of the synthesis table but for the source paths in its attributes:
+make gate-top on the netlist of the dhk_top row of the synthesis table:
 
 =======================  ========================================================================
 Figure                   Result
 =======================  ========================================================================
-Generic cells            939,794, flops included, besides the ten clock gates and the 46 macros
-Flatten (Yosys)          98 s, 5.0 GB
-Build (Verilator, C++)   328 s, 5.0 GB (37 s elaboration, 163 s conversion)
-Run of top_gate          2.8 s, 27 MB
+Generic cells            947,405, flops included, besides the ten clock gates and the 46 macros
+Flatten (Yosys)          94 s, 5.0 GB
+Build (Verilator, C++)   315 s, 5.0 GB (41 s elaboration, 171 s conversion)
+Run of top_gate          2.6 s, 27 MB
 Checks                   694, all passed
 K against the model      equal
 Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the interrupt
