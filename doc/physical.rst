@@ -200,9 +200,10 @@ a part, each port stands for the glue on its side, and the port budget table giv
 ports whose glue is long its own delay:
 
 * The keystream leaves dhk_trivium from its state through the unrolled rounds about
-  990 ps after the edge, so o_stream gets an output delay of 1,200 ps. The glue in front
+  990 ps after the edge, so o_stream gets an output delay of 1,350 ps. The glue in front
   of the CBD chunks (the shifter) is the longest, so i_chunks of dhk_rng_cbd is timed
-  from 2,050 ps and i_chunks of dhk_rng_residue from 1,600 ps.
+  from 2,050 ps and i_chunks of dhk_rng_residue from 1,450 ps, which leaves the residue
+  buffer its 1,050 ps and the glue in front of it 300 ps.
 * The block counts (i_blocks) and load flags (i_load) of dhk_trivium come from i_alloc
   through the block-count table of the glue, so they are timed from 1,700 and 1,800 ps.
 * dhk_rng_residue and dhk_rng_cbd each have one combinational path from port to port, the
