@@ -214,7 +214,7 @@ set port_budgets {
 
   # keystream and block counts between the parts of dhk_rng
   # The glue of dhk_rng takes the place of wiring, and make synth DESIGN=dhk_rng times it.
-  dhk_trivium       o_stream       1350
+  dhk_trivium       o_stream       1300
   dhk_trivium       i_blocks       1700
   dhk_trivium       i_load         1800
   dhk_rng_residue   i_chunks       1450
