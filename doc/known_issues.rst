@@ -6,9 +6,9 @@ test case that fails on the design as it stands, or a weakness found by review
 or by an assertion. Failing cases stay in the suite and are listed one per line
 as ``test:case`` in ``dv/known_issues.txt``, which keeps them from failing CI.
 
-Release 1.0 is not yet met, because several blocks have no passing layout
-under the current port budgets (targets and measurements below). No listed
-case shows data corruption, a hang or a masking fault.
+Release 1.0 is not yet met, because ``dhk_rng_cbd`` has no passing layout
+(targets and measurements below). No listed case shows data corruption, a
+hang or a masking fault.
 
 Failing cases and proofs
 ------------------------
@@ -27,46 +27,36 @@ Targets and measurements
 
 * make pnr passes under the port budgets of the sign-off commit for
   ``dhk_host``, ``dhk_dma``, ``dhk_mkeccak_share``, ``dhk_poly_engine``,
-  ``dhk_pams``, ``dhk_decode``, ``dhk_cbd``, ``dhk_xof`` and
-  ``dhk_rng_consumer``. ``dhk_seq`` routes clean but misses setup at the
-  slow corner by 5.2 ps (one endpoint) on its feedthrough from
-  ``i_mk_rand_req`` to bit 7 of ``o_rand_alloc``, which the budgets give
-  50 ps, on its first layout under these budgets. Taking that bit in
-  ``dhk_top`` straight from the request of ``dhk_mkeccak`` would remove the
-  feedthrough. ``dhk_keyslot``, ``dhk_trivium``, ``dhk_rng_residue`` and
-  ``dhk_rng_cbd`` have not been laid out under these budgets, and their
-  layouts under the earlier budgets, which did not add up across a path
-  between units, no longer count. ``dhk_rng_cbd`` has never finished a layout
-  (best +24.1 ps of setup and +30.2 ps of hold after global routing, 31,581
-  router violations after the first pass of detailed routing, where the
-  congestion comes from was not analysed). ``dhk_keyslot`` needs up to 18.7 GB
-  in detailed routing, so it must run alone on the machine. ``dhk_rng``
-  (93,066 cells) and ``dhk_mkeccak`` (86,765 cells) are past 40,000 cells and
-  are laid out in parts. About 24,000 cells of ``dhk_rng`` glue lie outside the
-  parts and are timed by synthesis only, and the glue of ``rtl/top`` is timed
-  by the synthesis of ``dhk_top`` only.
-* make synth DESIGN=dhk_rng fails under the port budgets on two paths. The
-  feedthrough from ``i_abort`` to ``o_es_ready`` misses by 593.1 ps: the abort
-  comes from a register of ``dhk_host`` through a decode in ``dhk_seq``, and
-  ``o_es_ready`` leaves the engine, so the chain crosses three hops of
-  top-level wiring and is 77 ps longer than the cycle whatever the split. A fix
-  moves a cycle (``o_es_ready`` falling one cycle after the abort, which lets
-  the entropy port take one more word, or the abort issued a cycle earlier).
-  Bit 7 of ``i_alloc``, the request of ``dhk_mkeccak`` passed through
-  ``dhk_seq``, misses by 192.0 ps into the residue buffer. A restructure of the
-  residue write and the chunk steering, shown equal to the current logic by a
-  SAT proof of next state and outputs, and taking that bit in ``dhk_top``
-  straight from the request, would close it, but neither is made. Inside
-  ``dhk_top`` both paths meet 400 MHz before placement.
-* The thinnest budget splits before placement are ``dhk_seq`` (+14.3 ps, the
-  request of ``dhk_mkeccak`` into bit 7 of the allocation), ``dhk_mkeccak``
-  (+16.9 ps, its request register to the port) and ``dhk_rng_residue``
-  (+36.3 ps, ``i_chunks`` into the buffer). The layout of ``dhk_seq`` misses
-  on exactly that path, and the other two are likely to need one of the
-  changes above. The descriptor handshake from ``dhk_host`` through
-  ``dhk_dma`` and back keeps about +220 ps at each of its three ends, and the
-  drain stop through the busy of ``dhk_keyslot`` about +246 ps, both with
-  250 ps of wiring on each hop.
+  ``dhk_pams``, ``dhk_decode``, ``dhk_cbd``, ``dhk_xof``, ``dhk_seq``,
+  ``dhk_keyslot``, ``dhk_rng_consumer``, ``dhk_rng_residue`` and
+  ``dhk_trivium``. The routed ``dhk_trivium`` was laid out while its
+  ``o_stream`` entry was 1,350 ps and meets the sign-off entry of 1,300 ps
+  with +23.2 ps. A second layout under the sign-off entry misses setup at the
+  slow corner by 30.4 ps on the same keystream outputs, so the block closes
+  on this budget only with a margin of a few tens of picoseconds from run to
+  run.
+* ``dhk_rng_cbd`` misses layout after two attempts. At 40 % utilization its
+  detailed routing left 31,581 violations after the first pass and did not
+  finish. At 25 % and a placement density of 0.45 (its setting in
+  ``syn/config.mk``) it routes clean after global routing needed extra
+  iterations to remove overflow, and misses setup at the slow corner by
+  33.3 ps (TNS -2,130.8 ps) from ``i_draw`` into the CBD buffer, its best
+  figure. Hold is +49.1 and +35.3 ps. Every entry of its 108-entry buffer can
+  be written from every ranked chunk, so the write crossbar, not the cell
+  area, sets the wiring. A buffer written at fewer places (for example a ring
+  of whole chunk groups) would be the RTL fix, and it is not made. ``dhk_rng`` (94,908 cells) and ``dhk_mkeccak`` (86,765
+  cells) are past 40,000 cells and are laid out in parts. About 24,000 cells
+  of ``dhk_rng`` glue lie outside the parts and are timed by synthesis only,
+  and the glue of ``rtl/top`` is timed by the synthesis of ``dhk_top`` only.
+* The thinnest budget splits are ``dhk_rng_residue`` (+5.2 ps in layout,
+  ``i_chunks`` into the buffer), ``dhk_seq`` (+15.1 ps in layout, the request
+  of ``dhk_mkeccak`` into bit 7 of the allocation) and ``dhk_mkeccak``
+  (+16.9 ps before placement, its request register to the port). The
+  descriptor handshake from ``dhk_host`` through ``dhk_dma`` and back keeps
+  about +220 ps at each of its three ends, and the drain stop through the busy
+  of ``dhk_keyslot`` about +246 ps, both with 250 ps of wiring on each hop.
+* ``dhk_keyslot`` needs 17.2 GB in detailed routing, so on a machine of 23 GB
+  only a small layout can run beside it.
 * Synthesis maps cells without a delay target. The flow reads the clock period
   from the SDC by a text match, which finds the variable name rather than
   2,500, so ABC gets no target. This holds for every block and for every

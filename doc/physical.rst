@@ -50,8 +50,10 @@ Synthesis is set up so that it cannot merge the logic of two shares:
 Timing is analysed at two corners. WC is the slow corner (SS, 0.63 V, 100 C) and BC the
 fast corner (FF, 0.77 V, 0 C). Each corner reads its own standard-cell libraries plus
 the macro libraries, which exist at one corner only. Layout uses CORE_UTILIZATION = 40,
-PLACE_DENSITY = 0.60 and MACRO_PLACE_HALO = 2 2. GDS_ALLOW_EMPTY = fake.* because the
-macros have no layout.
+PLACE_DENSITY = 0.60 and MACRO_PLACE_HALO = 2 2. dhk_rng_cbd is placed at 25 % and 0.45,
+because every entry of its buffer can be written from every ranked chunk and that
+crossbar does not route at 40 %. GDS_ALLOW_EMPTY = fake.* because the macros have no
+layout.
 
 Constraints
 -----------
@@ -200,10 +202,11 @@ a part, each port stands for the glue on its side, and the port budget table giv
 ports whose glue is long its own delay:
 
 * The keystream leaves dhk_trivium from its state through the unrolled rounds about
-  990 ps after the edge, so o_stream gets an output delay of 1,350 ps. The glue in front
-  of the CBD chunks (the shifter) is the longest, so i_chunks of dhk_rng_cbd is timed
-  from 2,050 ps and i_chunks of dhk_rng_residue from 1,450 ps, which leaves the residue
-  buffer its 1,050 ps and the glue in front of it 300 ps.
+  990 ps after the edge before placement and about 1,170 ps after routing, so o_stream
+  gets an output delay of 1,300 ps. The glue in front of the CBD chunks (the shifter) is
+  the longest, so i_chunks of dhk_rng_cbd is timed from 2,050 ps and i_chunks of
+  dhk_rng_residue from 1,450 ps, which leaves the residue buffer 1,050 ps and the glue in
+  front of it 250 ps.
 * The block counts (i_blocks) and load flags (i_load) of dhk_trivium come from i_alloc
   through the block-count table of the glue, so they are timed from 1,700 and 1,800 ps.
 * dhk_rng_residue and dhk_rng_cbd each have one combinational path from port to port, the
@@ -472,9 +475,9 @@ dhk_dma             18,933   3,740       198.2        1.5         i_axi_bvalid i
                                                                   burst address
 dhk_rng             94,908   11,262      128.1        20.2        i_alloc into the residue
                                                                   buffer
-dhk_trivium         10,103   1,328       309.3        32.1        state into o_stream (port)
+dhk_trivium         10,103   1,328       209.3        32.1        state into o_stream (port)
 dhk_rng_consumer    5,415    747         686.2        20.5        i_load into the keyslot register
-dhk_rng_residue     14,037   1,643       36.3         20.2        i_chunks into the residue buffer
+dhk_rng_residue     14,037   1,643       186.3        20.2        i_chunks into the residue buffer
 dhk_rng_cbd         29,918   3,589       378.8        20.5        i_draw into the CBD buffer
 dhk_host            8,731    1,195       218.8        17.3        i_desc_req_ready into the fetch
                                                                   count
@@ -739,24 +742,63 @@ Run times are wall times, with the cores used.
      - 0
      - 0
      - 10 min on 4 cores, 3.3 GB
-   * - dhk_seq (fails setup at WC)
-     - 4,994
+   * - dhk_seq
+     - 4,991
      - 41.3 %
      - 40.5
-     - -5.2, 24.6
-     - 42.3, 23.5
+     - 15.1, 50.4
+     - 43.1, 26.0
      - 0
      - 0
-     - 15 min on 4 cores, 3.3 GB
+     - 16 min on 3 cores, 4.8 GB
+   * - dhk_keyslot
+     - 38,050
+     - 41.3 %
+     - 191.3
+     - 63.1, 275.7
+     - 53.0, 20.6
+     - 0
+     - 0
+     - 71 min on 3 cores, 17.2 GB
+   * - dhk_rng_cbd (fails setup at WC)
+     - 30,340
+     - 25.5 %
+     - 121.8
+     - -33.3, 398.1
+     - 49.1, 35.3
+     - 0
+     - 0
+     - 117 min on 3 cores, 13.4 GB
+   * - dhk_trivium
+     - 11,600
+     - 43.0 %
+     - 59.6
+     - 23.2, 366.1
+     - 50.0, 34.7
+     - 0
+     - 0
+     - 23 min on 3 cores, 4.7 GB
+   * - dhk_rng_residue
+     - 13,709
+     - 39.9 %
+     - 66.1
+     - 5.2, 373.1
+     - 44.8, 34.3
+     - 0
+     - 0
+     - 27 min on 3 cores, 5.0 GB
 
 Instances are counted without fill cells, and every die is square. Every row ran on the
-RTL of the sign-off commit. dhk_rng_consumer and dhk_seq ran under the constraints of the
-sign-off commit. The other blocks ran while the port budget table was still being filled, so each
-routed block was timed again with the sign-off constraints read onto its final database
-(written back out in the form the flow writes, which the port check reads). Only dhk_xof
-changed, because its o_limit got an entry of 1,950 ps after its layout. Under that entry
-its setup WNS at BC is 480.9 ps instead of 609.2 ps, and the row gives the new figure.
-Every other figure of every row is the same under both.
+RTL of the sign-off commit for the modules inside its block. The parts of dhk_rng read
+the file list of dhk_rng, and dhk_rng.sv, which changed after the layout of
+dhk_rng_consumer, lies outside every part. Every routed block was timed with the sign-off constraints
+read onto its final database (written back out in the form the flow writes, which the
+port check reads). The table entries of three blocks changed after their layouts. dhk_xof
+got an entry of 1,950 ps on o_limit, under which its setup WNS at BC is 480.9 ps instead
+of 609.2 ps. Bits 0 to 6 of o_rand_alloc of dhk_seq went from 1,950 ps to 2,100 ps,
+which leaves every figure of its row as it was. o_stream of dhk_trivium went from
+1,350 ps to 1,300 ps, under which its setup WNS at WC is 23.2 ps instead of -26.8 ps. The rows give the figures under the
+sign-off constraints.
 
 The hold repair of the flow works to a margin of 20 ps (HOLD_SLACK_MARGIN in
 syn/config.mk). dhk_xof keeps the least hold slack at the fast corner, +6.8 ps, on the path
@@ -764,19 +806,27 @@ from the write-address register wr_addr_r into waddr_in of a fakeregfile_64x64 m
 which needs 50 ps of hold. The parasitics of the detailed route take part of the margin
 that the repair after global routing left on that path.
 
-dhk_seq routes clean but misses setup at the slow corner by 5.2 ps (TNS -5.2 ps, one
-endpoint) on its feedthrough from i_mk_rand_req to bit 7 of o_rand_alloc. The budgets
-give that feedthrough 50 ps, the margin that the chain from the request register of
-dhk_mkeccak into the residue buffer of dhk_rng leaves, and the routed path takes about
-55 ps.
-This was its first layout under the current constraints.
+The thinnest setup figures are on budget splits. dhk_rng_residue keeps +5.2 ps from
+i_chunks into its buffer in the 1,050 ps that the keystream path leaves it, and dhk_seq
++15.1 ps on the feedthrough of the dhk_mkeccak request into bit 7 of o_rand_alloc, in
+80 ps. dhk_keyslot needs 17.2 GB in detailed routing, so on a machine of 23 GB only a
+small layout can run beside it.
 
-These blocks have no layout under the current constraints: dhk_keyslot, dhk_trivium,
-dhk_rng_residue and dhk_rng_cbd. Their earlier layouts ran under port budgets that did not add up, so their
-figures no longer stand. dhk_rng_cbd never finished a layout (best +24.1 ps of setup and
-+30.2 ps of hold after global routing, 31,581 router violations after the first pass of
-detailed routing). dhk_keyslot needed up to 18.7 GB in detailed routing on 7 cores, so it
-is laid out alone on the machine.
+dhk_trivium was laid out while the entry of o_stream was 1,350 ps, and its row gives the
+routed database timed under the sign-off entry of 1,300 ps. A second layout under
+1,300 ps misses setup at the slow corner by 30.4 ps (TNS -166.7 ps) on the keystream
+outputs, where the first took 1,172 ps from the clock pin to the port and the second
+about 1,230 ps. The block therefore closes on this budget only with a margin of a few
+tens of picoseconds from one layout to the next.
+
+dhk_rng_cbd misses setup at the slow corner by 33.3 ps (TNS -2,130.8 ps) on the path from
+i_draw into the CBD buffer, which the budgets give 1,350 ps. At 40 % utilization its
+detailed routing left 31,581 violations after the first pass and did not finish. At 25 %
+and a placement density of 0.45 global routing still needed extra iterations to remove
+overflow, detailed routing reached zero violations in its sixth pass, and the wires
+spread over the larger die add the delay that the draw path misses by. Every entry of the
+108-entry buffer can be written from every ranked chunk, and the wiring of that
+crossbar, not the cell area, fills the routing layers.
 
 Worst setup path at WC of each layout:
 
@@ -793,6 +843,10 @@ dhk_dma            i_axi_bvalid into the write burst address
 dhk_poly_engine    i_ctl into the pre-stage register of a butterfly (u_bf1.pre_a_r)
 dhk_rng_consumer   i_load into the dhk_mkeccak register
 dhk_seq            i_mk_rand_req to bit 7 of o_rand_alloc (feedthrough)
+dhk_keyslot        i_res_dry into the refresh gadget of the secret part (u_secret.u_refresh)
+dhk_rng_residue    i_chunks into the residue buffer
+dhk_rng_cbd        i_draw into the CBD buffer
+dhk_trivium        state into o_stream through the unrolled rounds
 =================  ==========================================================================
 
 dhk_host (763 ports) and dhk_rng_consumer (1,682 port bits) are limited by their pins
@@ -869,8 +923,7 @@ Cycles                   13,786, of which 9,953 from the DECAPS doorbell to the 
 Not run
 -------
 
-* Layouts under the current constraints of dhk_keyslot, dhk_trivium, dhk_rng_residue
-  and dhk_rng_cbd, and a second layout of dhk_seq.
+* A finished layout of dhk_rng_cbd.
 * make gate-reset of the routed netlist of a block other than dhk_dma and dhk_xof.
 * make gate-top on the routed netlist, and any top-level test other than top_gate on a
   netlist.
